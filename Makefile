@@ -1,0 +1,45 @@
+# Alliston-IPsec build, lint and test entry points
+
+SEED ?= 7
+BUILD := build
+TOP := al_top
+INCLUDES := -Irtl/include
+export TMPDIR ?= /tmp
+
+RTL_LISTS := rtl/common.f rtl/enc.f rtl/gcm.f rtl/frg.f rtl/sad.f rtl/ras.f rtl/dec.f rtl/csr.f rtl/top.f
+UNITS := enc gcm frg sad ras dec csr
+
+.PHONY: all lint elab test unit-test model synth clean
+
+all: lint elab test
+
+rtl/all.f: $(RTL_LISTS)
+	cat $(RTL_LISTS) | awk '!seen[$$0]++' > $@
+
+# Lint of the shipped build
+lint: rtl/all.f
+	verilator --lint-only -Wall $(INCLUDES) -f rtl/all.f --top-module $(TOP)
+	slang -q $(INCLUDES) -f rtl/all.f --top $(TOP)
+
+# Whole-design read by Yosys with latch, loop and driver checks
+elab: rtl/all.f
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# Unit testbenches, then the top-level suite
+test: unit-test tb-run
+
+unit-test:
+	@set -e; for unit in $(UNITS); do \
+	  if [ -f dv/unit/$$unit/Makefile ]; then \
+	    $(MAKE) --no-print-directory -C dv/unit/$$unit run SEED=$(SEED); \
+	  else \
+	    echo "unit $$unit: no unit testbench"; \
+	  fi; \
+	done
+
+include dv/tb/tb.mk
+-include model/model.mk
+
+clean:
+	rm -rf $(BUILD) rtl/all.f

@@ -1,0 +1,504 @@
+Alliston-IPsec interface specification
+======================================
+
+Alliston-IPsec is an inline ESP tunnel engine. Plain IPv4 packets from the
+LAN (the red side) leave toward the modem (the black side) as ESP tunnel
+packets under AES-GCM, fragmented to the SA's MTU where needed, and ESP
+packets from the modem are checked, decrypted and leave on the red side as
+the inner IPv4 packets. This page specifies everything that can be seen at
+the ports and registers. The numbers and rules needed to verify the block
+are given here once.
+
+Ports
+-----
+
+All ports are on ``clk`` (80 MHz). ``rst_n`` is asynchronous and active low.
+
+================== ===== ====== =================================================
+Signal             Width Dir    Meaning
+================== ===== ====== =================================================
+clk                1     in     clock
+rst_n              1     in     asynchronous reset, active low
+s_red_tdata        64    in     red in, inner IPv4 packets from the LAN MAC
+s_red_tkeep        8     in
+s_red_tlast        1     in
+s_red_tvalid       1     in
+s_red_tready       1     out
+s_red_tuser        8     in     outbound SA index, valid on every beat
+m_red_tdata        64    out    red out, inner IPv4 packets to the LAN MAC
+m_red_tkeep        8     out
+m_red_tlast        1     out
+m_red_tvalid       1     out
+m_red_tready       1     in
+m_red_tuser        8     out    inbound SA index that authenticated the packet
+s_black_tdata      64    in     black in, outer IPv4 packets from the modem MAC
+s_black_tkeep      8     in
+s_black_tlast      1     in
+s_black_tvalid     1     in
+s_black_tready     1     out
+m_black_tdata      64    out    black out, outer IPv4 packets to the modem MAC
+m_black_tkeep      8     out
+m_black_tlast      1     out
+m_black_tvalid     1     out
+m_black_tready     1     in
+m_black_tuser      1     out    with tlast, the frame is aborted and the MAC discards it
+m_exc_tdata        64    out    exception reports to the host
+m_exc_tkeep        8     out
+m_exc_tlast        1     out
+m_exc_tvalid       1     out
+m_exc_tready       1     in
+psel               1     in     APB4 slave on clk
+penable            1     in
+pwrite             1     in
+paddr              12    in     byte address, bits 1:0 ignored
+pwdata             32    in
+pstrb              4     in     ignored, every write is a whole word
+prdata             32    out
+pready             1     out    always high, no wait states
+pslverr            1     out
+irq                1     out    level, high while any unmasked status bit is set
+================== ===== ====== =================================================
+
+Streams
+~~~~~~~
+
+Every stream port is AXI4-Stream with 64-bit data. Byte 0 of a beat is
+``tdata[7:0]`` and is the first byte on the wire, so an IPv4 header starts
+with its version and IHL byte in ``tdata[7:0]`` of the first beat. ``tkeep``
+is contiguous from bit 0, and only the last beat of a packet may have bytes
+missing. A source holds ``tvalid`` and its payload steady until ``tready``.
+The streams carry IPv4 packets without a link header. Both MACs may insert
+idle cycles anywhere and may hold ``tready`` low for any time. A frame at any
+stream port is at most 16,383 bytes long.
+
+The ingress length of a packet is the number of bytes accepted for it at its
+input port. All byte counters count ingress lengths.
+
+Reset and initialization
+------------------------
+
+There is one clock domain and one reset. While ``rst_n`` is low and during
+the initialization that follows its release, no stream input asserts
+``tready``, no stream output asserts ``tvalid`` and ``irq`` is low. The
+reset is released inside the block through a two-stage synchronizer. Every
+control register, statistic, queue and SA returns to its reset state: all
+512 SAs are invalid, every queue is empty, and counters are zero. The
+engine then clears its SA memories, which takes about 300 cycles, and sets
+``STATUS.INIT_DONE``. From that cycle on the stream inputs may accept
+beats. APB accesses work normally during initialization, but an SA command
+written then completes at once with status BUSY. A packet that was in
+flight when reset was asserted is lost without being counted, because the
+counters are reset too.
+
+Outbound path
+-------------
+
+A red packet is an IPv4 packet whose SA index is ``s_red_tuser``. Red in
+never stalls the red MAC at the rated load, because packets are absorbed by
+a 2 KB ingress FIFO and a descriptor queue. ``s_red_tready`` is low only
+while the FIFO or the descriptor queue is full.
+
+Checks and drops
+~~~~~~~~~~~~~~~~
+
+The engine checks each red packet at its start and drops it whole, consumed
+to its ``tlast``, when a check fails. The first failing check in this
+order gives the one counter that counts it:
+
+=== ==================== ==========================================================
+#   Counter              Condition
+=== ==================== ==========================================================
+1   OUT_MALFORMED        the stream ends inside the inner header, or the version is
+                         not 4, IHL is below 5, the header checksum is wrong, or the
+                         total length is below IHL * 4
+2   OUT_OVERSIZE         total length above 9,198 bytes
+3   OUT_SA_INVALID       the SA is not valid
+4   OUT_SA_EXPIRED       the SA has no sequence numbers left for the packet
+5   OUT_DF               the encapsulated packet does not fit the SA's MTU and the
+                         outer DF bit (after the DF policy) is set; an exception
+                         report is sent
+6   OUT_LENGTH           the stream ends before the inner total length
+=== ==================== ==========================================================
+
+An expired packet also raises IRQ_STATUS.SA_EXPIRED and sends an exception
+report. A stream longer than the inner
+total length is normal, because the MAC keeps Ethernet padding on short
+frames, and the bytes beyond the total length are discarded.
+
+A stream that ends before its total length (check 6) is found only at its
+``tlast``, after the packet has started to leave. The engine still completes
+every ESP packet of that inner packet to its announced length, and sets
+``m_black_tuser`` on the last beat of every black frame of it that had not
+yet ended when the short end was seen. Frames that had already left form an
+incomplete datagram that the far end discards. The packet counts once, under
+OUT_LENGTH, and no filler ever leaves in a frame without the abort mark.
+
+Encapsulation
+~~~~~~~~~~~~~
+
+Each accepted inner packet of length L becomes one ESP packet in an outer
+IPv4 header:
+
+=================== ========== ===================================================
+Field               Bytes      Value
+=================== ========== ===================================================
+outer IPv4 header   20         see below
+SPI                 4          the SA's SPI
+sequence number     4          low 32 bits of the packet's 64-bit sequence number
+IV                  8          the whole 64-bit sequence number, big-endian
+inner packet        L          encrypted
+padding             P          bytes 1, 2, ..., P, with P = (2 - L) mod 4, encrypted
+pad length          1          P, encrypted
+next header         1          4, encrypted
+ICV                 16         GCM tag
+=================== ========== ===================================================
+
+The encrypted region is ``L + P + 2`` bytes, and the ESP length is
+``L + P + 34``. GCM follows RFC 4106. The nonce is the SA's 4-byte salt
+followed by the IV. The AAD is the SPI and the 32-bit sequence number with
+ESN off (8 bytes), or the SPI, the high 32 bits and the low 32 bits of the
+sequence number with ESN on (12 bytes). The key is AES-128 or AES-256 as the
+SA's mode says.
+
+The outer header has version 4 and IHL 5, the inner packet's TOS byte, total
+length ``20 + ESP length``, the SA's next Identification value, flags and
+offset as below, the SA's TTL, protocol 50, a correct checksum, and the SA's
+tunnel source and destination addresses. The DF policy of the SA sets the
+outer DF bit: COPY takes the inner DF bit, SET sets it and CLEAR clears it.
+
+Sequence numbers and Identification values are taken per ESP packet. The
+first ESP packet after an install carries the sequence number written in
+SA_SEQ and Identification 0, and each later ESP packet of that SA takes the
+next value of each (Identification wraps at 2^16). With ESN off an SA can
+send sequence numbers up to 2^32 - 1, and with ESN on up to 2^64 - 1. A
+packet that would need a number beyond that is dropped as OUT_SA_EXPIRED,
+and so is every later packet until the SA is installed again.
+
+Fragmentation
+~~~~~~~~~~~~~
+
+Each SA has an MTU from 1,024 to 9,198 bytes. Fragmentation happens either
+on the outer packet after encryption (post-fragmentation, SA_MODE.PREFRAG
+clear) or on the inner packet before it (pre-fragmentation, PREFRAG set).
+
+Post-fragmentation. An outer packet of total length T that is larger than
+the MTU M leaves as fragments with ``F = (M - 20) & ~7`` payload bytes each,
+the last one carrying the rest. Each fragment has a copy of the outer header
+with its own total length, MF set on all but the last fragment, the fragment
+offset in 8-byte units, DF clear and a new checksum. All fragments of a
+packet have the same Identification. For example, a 1,500-byte inner packet
+has P = 2 and an ESP length of 1,536, so T = 1,556. At M = 1,492 it leaves
+as fragments of 1,492 bytes (offset 0, MF set) and 84 bytes (offset 184).
+
+Pre-fragmentation. An inner packet with a 20-byte header that does not fit
+the MTU once encapsulated is split into inner fragments with
+``(M - 76) & ~7`` payload bytes each. Every fragment has a copy of the inner
+header with its own total length, MF, offset and checksum, and becomes its
+own ESP packet with its own sequence number and Identification. An inner
+packet that is already a fragment keeps its offset base, and its last piece
+keeps the original MF bit. An inner packet with DF set that needs
+fragmentation is dropped as OUT_DF. An inner packet with options that needs
+fragmentation is post-fragmented instead and counted in
+OUT_OPTIONS_POST.
+
+Outbound ordering
+~~~~~~~~~~~~~~~~~
+
+Black frames leave in the order of their red packets, and the fragments of
+one packet leave in offset order. Two packets of one SA always get
+consecutive sequence numbers in their red order, even back to back.
+
+Inbound path
+------------
+
+Outer checks
+~~~~~~~~~~~~
+
+Each black packet is checked on its outer header. A failing packet is
+dropped whole, consumed to its ``tlast``, and counted once under the first
+failing check:
+
+=== ==================== ==========================================================
+#   Counter              Condition
+=== ==================== ==========================================================
+1   RAS_MALFORMED        the stream ends inside the header, or the version is not
+                         4, IHL is below 5, the checksum is wrong, or the total
+                         length is below IHL * 4 or above 9,472
+2   RAS_NOT_ESP          the protocol is not 50; an exception report is sent
+3   RAS_FRAG_OFF         the packet is a fragment (MF set or offset not zero)
+                         and CTRL.RAS_EN is clear
+=== ==================== ==========================================================
+
+Bytes beyond the total length are discarded. A stream that ends before its
+total length is passed on marked short and is dropped by the ESP checks
+below. Fragments with CTRL.RAS_EN set are reassembled, and the reassembled
+datagram is then handled as an unfragmented packet whose ingress length is
+the sum of its accepted fragments.
+
+ESP checks
+~~~~~~~~~~
+
+The ESP packet starts after the outer header (IHL * 4 bytes) and its length
+is the total length less IHL * 4. The engine looks the SPI up among the
+valid inbound SAs, checks the sequence number against the SA's replay
+window, decrypts, and then makes the checks below. A packet is delivered
+only if all of them pass. A failing packet is counted once, under the first
+entry of this table that applies, whatever the order in which the hardware
+found them:
+
+=== ======================= =======================================================
+#   Counter                 Condition
+=== ======================= =======================================================
+1   DEC_SHORT               the black stream ended before its total length
+2   DEC_LENGTH              the ESP length is below 36 or above 9,452 bytes, or
+                            the ESP length less 32 is not a multiple of 4
+3   DEC_NO_SA               no valid inbound SA has the SPI; an exception report is
+                            sent
+4   DEC_REPLAY              the sequence number is at or below the window's top
+                            less 256, or within the window and already received
+5   DEC_ICV                 the ICV differs from the computed tag
+6   DEC_PAD                 the pad length is larger than the encrypted region
+                            less 2, or the padding bytes are not 1, 2, 3 and so on
+7   DEC_DUMMY               the next header is 59, a dummy packet
+8   DEC_NEXT_HEADER         the next header is neither 4 nor 59
+9   DEC_INNER               the inner header is not version 4 with IHL 5 or more
+                            and a correct checksum, or the inner total length
+                            differs from the encrypted region less the pad length
+                            less 2
+10  DEC_STALE               the SA was deleted or installed again after the
+                            packet's lookup
+11  DEC_REPLAY_COMMIT       the final replay check at acceptance fails
+=== ======================= =======================================================
+
+A delivered packet leaves on red out as the inner packet alone, with
+``m_red_tuser`` set to the SA index. Note that DEC_REPLAY and
+DEC_REPLAY_COMMIT describe one rule applied twice. A packet whose sequence
+number is made stale by another packet of the same SA while both are in
+flight is counted under either of the two, depending on their timing, and a
+testbench must accept both.
+
+Anti-replay
+~~~~~~~~~~~
+
+Each inbound SA has a 256-bit window below its top, the highest sequence
+number accepted so far. An install sets the top to SA_SEQ and marks it as
+received, so with SA_SEQ = 0 the first acceptable number is 1. A packet is
+accepted only if its sequence number is above the top, or is above the top
+less 256 and not yet received. The check is made once before decryption and
+made again, together with the update, when the packet has passed every other
+check. The window moves only for packets that pass the ICV check, and no
+sequence number is ever accepted twice. With ESN on, the high 32 bits of the
+sequence number are inferred from the top as in RFC 4303, Appendix A, and
+are confirmed by the ICV.
+
+Inbound ordering
+~~~~~~~~~~~~~~~~
+
+Unfragmented packets leave red out in their black order. Reassembled
+datagrams leave in completion order and are merged with unfragmented packets
+by a byte-fair round-robin.
+
+Registers
+---------
+
+Registers are 32 bits at word addresses. Unlisted addresses read as zero and
+respond with ``pslverr``. Writes to read-only registers are ignored without
+error.
+
+=========== ================ ==== ===========================================================
+Address     Name             Type Contents
+=========== ================ ==== ===========================================================
+0x000       ID               RO   0x414C0100
+0x004       CTRL             RW   bit 0 RAS_EN, reassembly on (reset 0)
+0x008       STATUS           RO   bit 0 INIT_DONE, bit 1 CMD_BUSY
+0x00C       IRQ_STATUS       W1C  bit 0 CMD_DONE, bit 1 EXC_QUEUED, bit 2 EXC_LOST,
+                                  bit 3 SA_EXPIRED
+0x010       IRQ_MASK         RW   same bits, 1 enables the source onto ``irq`` (reset 0)
+0x014       RAS_TIMEOUT      RW   bits 15:0, reassembly timeout in ticks (reset 1,000)
+0x018       RAS_PRESCALE     RW   bits 15:0, clock cycles per tick (reset 8,000)
+0x040-0x05C SA_KEY0-SA_KEY7  RW   key bytes 4n to 4n+3, byte 4n in bits 31:24; AES-128 uses
+                                  SA_KEY0 to SA_KEY3
+0x060       SA_SALT          RW   salt, first byte in bits 31:24
+0x064       SA_SPI           RW   SPI
+0x068       SA_TUN_SRC       RW   outer source address
+0x06C       SA_TUN_DST       RW   outer destination address
+0x070       SA_MODE          RW   SA mode word, see below
+0x074       SA_SEQ_LO        RW   starting sequence number, low word
+0x078       SA_SEQ_HI        RW   starting sequence number, high word
+0x07C       SA_CMD           WO   bits 1:0 operation, bit 8 direction (1 inbound),
+                                  bits 23:16 SA index; a write starts the command
+0x080       SA_CMD_STATUS    RO   bit 0 BUSY, bit 1 DONE, bits 6:4 status code
+0x400-0x57C statistics       RO   48 counters of 64 bits, counter n at 0x400 + 8n (low
+                                  word) and 0x404 + 8n (high word)
+=========== ================ ==== ===========================================================
+
+All shadow registers (0x040 to 0x078) reset to zero. Addresses are also
+given in ``sw/al_regs.h``.
+
+SA mode word
+~~~~~~~~~~~~
+
+===== ========= ===================================================================
+Bits  Field     Meaning
+===== ========= ===================================================================
+0     AES256    1 for AES-256, 0 for AES-128; changed only by an install
+1     ESN       extended sequence numbers; changed only by an install
+2     PREFRAG   1 fragments the inner packet before encryption, 0 the outer after it
+4:3   DF        0 COPY, 1 SET, 2 CLEAR; 3 is refused
+15:8  TTL       outer TTL
+29:16 MTU       1,024 to 9,198, others are refused
+===== ========= ===================================================================
+
+The inbound direction uses AES256 and ESN only. MTU must still be in range.
+
+SA commands
+~~~~~~~~~~~
+
+The host writes the shadow registers and then SA_CMD. The command takes the
+shadow values of that cycle, and SA_CMD_STATUS.BUSY is set until it
+completes, at which point DONE and the status code are set and
+IRQ_STATUS.CMD_DONE is raised. A write to SA_CMD or to a shadow register
+while BUSY is set is ignored and answered with ``pslverr``.
+
+========= ====== ===============================================================
+Operation Code   Effect
+========= ====== ===============================================================
+INSTALL   1      writes the whole SA, computes H, sets the SA valid and resets its
+                 state (outbound: sequence from SA_SEQ and Identification 0;
+                 inbound: top from SA_SEQ and an empty window); always a new key,
+                 and a rekey when the SA was valid
+MODE      2      rewrites MTU, DF, PREFRAG and TTL of a valid SA and keeps its
+                 key, sequence numbers, Identification and replay window
+DELETE    3      makes the SA invalid and, inbound, removes its SPI
+========= ====== ===============================================================
+
+======= ============ ==================================================================
+Code    Status       Meaning
+======= ============ ==================================================================
+0       OK           done
+1       BUSY         the engine was still initializing; nothing changed
+2       DUP_SPI      inbound install with an SPI that another valid SA has; nothing
+                     changed
+3       TABLE_FULL   inbound install whose SPI found no free place; nothing changed
+4       NOT_VALID    MODE or DELETE on an SA that is not valid; nothing changed
+5       BAD_ARG      MTU outside 1,024 to 9,198, DF policy 3 or operation 0; nothing
+                     changed
+======= ============ ==================================================================
+
+A refused command changes nothing, so a rekey that is refused leaves the old
+SA running. An inbound install may reuse the SPI that the same SA had.
+
+Commands against traffic
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Commands are applied between two packets of the SA. Every packet sees the SA
+wholly before or wholly after a command:
+
+- Outbound, a packet whose SA was fetched before an install is sent under the
+  old key and sequence numbers, and the first packet fetched after it starts
+  at SA_SEQ under the new key. Packets already in the crypto lanes finish
+  with the key they started with.
+- A MODE command changes the MTU, DF policy, fragmentation and TTL of
+  packets fetched after it, and the sequence numbers continue without a gap
+  or a repeat.
+- Outbound packets fetched after a DELETE are dropped as OUT_SA_INVALID.
+- Inbound, a packet that was looked up before an install or a delete of its
+  SA is dropped as DEC_STALE when it reaches acceptance, even if it passed
+  its ICV check, so an old-key packet never moves the new SA's window.
+
+Two inbound packets of one SA in flight together are accepted in their
+black order. The final check of each sees the window as left by the ones
+before it.
+
+Statistics
+~~~~~~~~~~
+
+Each counter is 64 bits and counts up from zero after reset. Reading the low
+word latches the high word of the same counter, and the next read of any high
+word returns the latched value, so software reads the low word first.
+Counters never wrap in practice and are cleared only by reset.
+
+== ======================== ================================================
+n  Counter                  Counts
+== ======================== ================================================
+0  OUT_RX_PKTS              red packets accepted
+1  OUT_RX_BYTES             their ingress bytes
+2  OUT_TX_PKTS              red packets sent complete on black out
+3  OUT_TX_BYTES             their ingress bytes
+4  OUT_TX_FRAMES            black frames sent, not counting aborted ones
+5  OUT_DROP_BYTES           ingress bytes of red packets counted in 6 to 11
+6  OUT_MALFORMED            see the outbound checks
+7  OUT_OVERSIZE
+8  OUT_SA_INVALID
+9  OUT_SA_EXPIRED
+10 OUT_DF
+11 OUT_LENGTH
+12 OUT_OPTIONS_POST         packets with inner options post-fragmented
+16 IN_RX_PKTS               black packets accepted
+17 IN_RX_BYTES              their ingress bytes
+18 IN_TX_PKTS               inner packets delivered on red out
+19 IN_TX_BYTES              ingress bytes of the delivered packets
+20 RAS_DROP_BYTES           ingress bytes of packets counted in 22 to 33
+21 DEC_DROP_BYTES           ingress bytes of packets counted in 34 to 44
+22 RAS_MALFORMED            see the outer checks
+23 RAS_NOT_ESP
+24 RAS_FRAG_OFF
+25 RAS_DUPLICATE            reassembly drop reasons
+26 RAS_OVERLAP
+27 RAS_TOO_MANY
+28 RAS_TOO_LARGE
+29 RAS_END
+30 RAS_EVICTED
+31 RAS_TIMEOUT
+32 RAS_NO_ROOM
+33 RAS_POISONED
+34 DEC_SHORT                see the ESP checks
+35 DEC_LENGTH
+36 DEC_NO_SA
+37 DEC_REPLAY
+38 DEC_ICV
+39 DEC_PAD
+40 DEC_NEXT_HEADER
+41 DEC_DUMMY
+42 DEC_INNER
+43 DEC_STALE
+44 DEC_REPLAY_COMMIT
+45 EXC_REPORTS              exception reports queued
+46 EXC_LOST                 exception reports dropped because the queue was full
+47 RAS_REASSEMBLED          datagrams reassembled
+== ======================== ================================================
+
+In each direction, once the engine is idle, the accepted bytes equal the
+delivered bytes plus the dropped bytes: OUT_RX_BYTES = OUT_TX_BYTES +
+OUT_DROP_BYTES, and IN_RX_BYTES = IN_TX_BYTES + RAS_DROP_BYTES +
+DEC_DROP_BYTES. The packet counters balance in the same way.
+
+Exception reports
+-----------------
+
+A report is a packet on the exception port. Reports are queued in a 4 KB
+FIFO, and a report that does not fit is dropped whole and counted in
+EXC_LOST, so the exception port never stalls traffic. Each queued report
+raises IRQ_STATUS.EXC_QUEUED, and each lost one IRQ_STATUS.EXC_LOST.
+
+==== ===============================================================================
+Beat Contents
+==== ===============================================================================
+0    bits 7:0 reason (the counter number), bit 8 direction (1 inbound), bits 23:16
+     SA index (0 if unknown), bits 47:32 the packet's IPv4 total length field, bits
+     55:48 the number of snapshot bytes that follow (0 to 64)
+1    bits 31:0 SPI (0 if none)
+2    the 64-bit sequence number (0 if none)
+3-10 the first bytes of the packet as received, up to 64, in stream order
+==== ===============================================================================
+
+Reports are sent for OUT_DF, OUT_SA_EXPIRED, RAS_NOT_ESP
+and DEC_NO_SA. For outbound reports the snapshot is the inner packet, and
+for inbound reports the outer packet.
+
+Interrupt
+---------
+
+``irq`` is high while ``IRQ_STATUS & IRQ_MASK`` is not zero. A status bit is
+set by its event and cleared by writing 1 to it. An event in the same cycle
+as the clearing write leaves the bit set.

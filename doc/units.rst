@@ -1,0 +1,156 @@
+Unit interfaces
+===============
+
+This page fixes the signals between the seven units. The port lists are in
+``rtl/top/al_top.v``, where every wire carries the name of the port at both
+ends, and the constants are in ``rtl/include/al_defs.vh`` and
+``rtl/include/al_regs.vh``. What the block does at its own ports is in
+:doc:`interface`. Everything here runs on one clock and one reset,
+``rst_core_n``, which is released through ``al_rst_sync``.
+
+Conventions
+-----------
+
+Streams
+   Every internal stream follows the AXI4-Stream rules of the top-level
+   ports: 64-bit ``tdata`` with byte 0 in ``tdata[7:0]``, ``tkeep``
+   contiguous from bit 0, only the last beat of a packet partial, and
+   ``tvalid`` with its payload held steady until ``tready``. A ``tuser``
+   bit means something on the last beat unless stated otherwise.
+
+Requests and responses
+   A request is a valid and ready handshake. Its response is a one-cycle
+   ``*_valid`` pulse with its fields. A requester keeps at most one request
+   outstanding on a port and always accepts the response, so responses have
+   no ready.
+
+Byte order of numeric fields
+   Job, fetch, lookup and command fields are numbers whose most significant
+   byte is the first byte on the wire. ``spi[31:24]`` is the first SPI byte,
+   ``key[255:248]`` is key byte 0, ``h[127:120]`` is byte 0 of H as a GCM
+   block and ``salt[31:24]`` is the first salt byte. An AES-128 key sits in
+   ``key[255:128]`` with ``key[127:0]`` zero. Two fields carry bytes in
+   stream order instead, because they go straight into beats:
+   ``enc_hdr_data`` (header byte 0 in bits 7:0) and ``gcm_iesp_tag`` (tag
+   byte 0 in bits 7:0).
+
+Statistics channels
+   Each ``*_stat_*_valid`` is a one-cycle pulse counted once by al_pwr_csr.
+   A unit raises each of its channels at most once a cycle. The ``_bytes``
+   field is the packet's ingress length, so all byte counters are in
+   ingress-port bytes. The counter that each channel feeds is fixed:
+
+   ============== ===================================================
+   Channel        Counters
+   ============== ===================================================
+   enc rx         OUT_RX_PKTS, OUT_RX_BYTES
+   enc drop       the counter named by ``drop_id``, OUT_DROP_BYTES
+   enc note       the counter named by ``note_id`` (no bytes)
+   frg tx         OUT_TX_PKTS, OUT_TX_BYTES
+   frg frame      OUT_TX_FRAMES
+   ras rx         IN_RX_PKTS, IN_RX_BYTES
+   ras drop       the counter named by ``drop_id``, RAS_DROP_BYTES
+   ras note       the counter named by ``note_id`` (no bytes)
+   dec tx         IN_TX_PKTS, IN_TX_BYTES
+   dec drop       the counter named by ``drop_id``, DEC_DROP_BYTES
+   ============== ===================================================
+
+Exception channels
+   A unit sends a report as beats on ``*_exc_valid`` with ``*_exc_last``
+   on its final beat. There is no ready, because the exception path never
+   stalls the data path. Beats may have gaps, and a unit has at most one
+   report in progress. The beat format is in :doc:`interface`. al_pwr_csr
+   stages one whole report per source and queues it only if the exception
+   FIFO has room for all of it, otherwise it drops and counts it.
+
+Initialization
+   ``csr_init_done`` is the AND of ``sad_init_done`` and ``ras_init_done``.
+   al_enc, al_ras and al_dec hold their input ports' ``tready`` low until it
+   is high.
+
+Outbound path
+-------------
+
+Fetch (al_enc to al_sad)
+   al_enc asks for SA ``enc_ofetch_index`` and for ``enc_ofetch_count``
+   (1 to 10) sequence numbers and Identification values. The response
+   status is OK, INVALID or EXPIRED. With OK the response carries the whole
+   record and mode word, ``sad_orsp_seq`` is the first reserved sequence
+   number and ``sad_orsp_ident`` the first reserved Identification, and the
+   packet uses the next ``count - 1`` values of each as well. EXPIRED
+   reserves nothing; it is returned when the last number needed would pass
+   2^32 - 1 with ESN off or 2^64 - 1 with ESN on. Reservation is atomic, so
+   two fetches never get overlapping numbers.
+
+Job and stream into al_gcm (al_enc, and al_dec inbound)
+   Job *i* describes stream packet *i* of the same direction. A stream
+   packet has 16 bytes of SPI, low sequence word and IV, then
+   ``text_len`` bytes of encrypted region, then 16 bytes of ICV, so it is
+   ``32 + text_len`` bytes long and ``text_len`` is a multiple of 4 from 4
+   to 9,440. A producer presents job *i* without waiting for stream packet
+   *i* to be accepted, because al_gcm does not accept a packet's beats
+   before its job. ``tuser`` is passed through al_gcm beat for beat.
+
+   GCM follows RFC 4106: J0 is salt, IV and the 32-bit value 1, the
+   encrypted region uses the counter blocks from inc32(J0) onwards, and the
+   AAD is SPI with the low sequence word (8 bytes, ESN off) or SPI with the
+   high and then the low sequence word (12 bytes, ESN on). The tag is
+   GHASH(H, AAD, C) XOR E(K, J0), always over the ciphertext.
+
+Stream out of al_gcm
+   ``gcm_oesp``: the first 16 bytes unchanged, the region encrypted, the last
+   16 bytes replaced by the tag. ``gcm_iesp``: the first 16 bytes unchanged,
+   the region decrypted, the ICV passed unchanged, and ``gcm_iesp_tag``
+   holding the computed tag on the last beat.
+
+H port (al_sad to al_gcm)
+   ``sad_h_valid`` with a key asks for H = E(K, 0^128). ``gcm_h_done``
+   pulses with ``gcm_h_value``. H requests go ahead of all data blocks.
+
+Header FIFO (al_enc to al_frg)
+   One entry per ESP packet, in stream order. ``enc_hdr_data`` is the
+   complete outer IPv4 header of the unfragmented ESP packet with its
+   checksum. ``enc_hdr_mtu`` is the SA's MTU. ``enc_hdr_count`` is set on
+   the last ESP packet of an inner packet, which then carries the inner
+   packet's ingress length in ``enc_hdr_ingress_len``, so al_frg counts each
+   delivered inner packet once. The FIFO is four entries inside al_frg.
+
+Abort marking
+   When a red stream ends before its total length, al_enc sets
+   ``enc_esp_tuser`` on every beat from then to the end of every ESP packet
+   of that inner packet. al_frg keeps the mark sticky for the rest of the
+   ESP packet and sets ``m_black_tuser`` on the last beat of every frame
+   that ends after the mark was seen. Aborted frames and packets are not
+   counted as sent.
+
+Inbound path
+------------
+
+Packet stream (al_ras to al_dec)
+   The IPv4 packet as received, trimmed to its total length and starting at
+   beat 0. On the last beat ``ras_pkt_tuser`` carries the short flag (the
+   stream ended before the total length) in bit ``AL_PKT_USER_SHORT`` and
+   the ingress length at ``AL_PKT_USER_LEN_LSB``. al_ras passes only
+   packets that passed its own checks.
+
+Lookup (al_dec to al_sad)
+   Request SPI and the low sequence word. The response has ``hit``, and with
+   a hit the SA index, generation, key, AES-256 and ESN bits, H, salt, the
+   full 64-bit sequence number (high word inferred with ESN on) and
+   ``replay_ok``, the pre-check against the SA's current window.
+
+Commit (al_dec to al_sad)
+   Request SA index, 64-bit sequence number and the generation from the
+   lookup. The response is OK (bit set, top advanced), REPLAY (the full
+   re-check failed) or STALE (generation differs or the SA is invalid).
+
+Commands (al_pwr_csr to al_sad)
+   ``csr_cmd_valid`` pulses once with the shadow registers, which stay
+   steady until ``sad_cmd_done`` pulses with the status. al_pwr_csr sends
+   no new command before that.
+
+Ordering in al_sad
+   al_sad handles one request at a time on the state of one SA. Every
+   fetch, lookup and commit sees an SA either wholly before or wholly after
+   a command, and a lookup or commit that follows a commit of the same SA
+   sees its result.

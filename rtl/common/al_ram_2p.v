@@ -1,0 +1,89 @@
+// Two-port RAM wrapper, one write port and one read port on their own clocks
+//
+// Read data appears in the cycle after the read and holds until the next
+// read. A read of the address written in the same cycle returns undefined
+// data in the macro, so users never issue one. In synthesis, arrays above
+// 4,096 bits map onto IHP SG13G2 2P macros placed side by side.
+module al_ram_2p #(
+    parameter WORDS = 256,
+    parameter BITS  = 64,
+    parameter ADDR_W = $clog2(WORDS)
+) (
+    input  wire              wclk,
+    input  wire              ram_wen,
+    input  wire [ADDR_W-1:0] ram_waddr,
+    input  wire [  BITS-1:0] ram_wdata,
+    input  wire              rclk,
+    input  wire              ram_ren,
+    input  wire [ADDR_W-1:0] ram_raddr,
+    output wire [  BITS-1:0] ram_rdata
+);
+
+`ifdef SYNTHESIS
+  localparam USE_MACRO = (WORDS * BITS) > 4096;
+  localparam MACRO_W = (BITS <= 8) ? 8 : (BITS <= 16) ? 16 : 32;
+  localparam SLICES = (BITS + MACRO_W - 1) / MACRO_W;
+  localparam PAD_W = SLICES * MACRO_W;
+
+  generate
+    if (USE_MACRO) begin : g_macro
+      wire [PAD_W-1:0] wdata_pad;
+      wire [PAD_W-1:0] rdata_pad;
+      assign wdata_pad = {{(PAD_W - BITS) {1'b0}}, ram_wdata};
+      assign ram_rdata = rdata_pad[BITS-1:0];
+
+      genvar slice;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        wire [MACRO_W-1:0] dout;
+        assign rdata_pad[slice*MACRO_W+:MACRO_W] = dout;
+        al_sram_2p_macro #(
+            .WORDS  (WORDS),
+            .BITS   (MACRO_W),
+            .ADDR_W (ADDR_W)
+        ) u_macro (
+            .wclk     (wclk),
+            .ram_wen  (ram_wen),
+            .ram_waddr(ram_waddr),
+            .ram_wdata(wdata_pad[slice*MACRO_W+:MACRO_W]),
+            .rclk     (rclk),
+            .ram_ren  (ram_ren),
+            .ram_raddr(ram_raddr),
+            .ram_rdata(dout)
+        );
+      end
+    end else begin : g_flops
+      reg [BITS-1:0] mem_q[0:WORDS-1];
+      reg [BITS-1:0] rdata_q;
+      always @(posedge wclk) begin
+        if (ram_wen) begin
+          mem_q[ram_waddr] <= ram_wdata;
+        end
+      end
+      always @(posedge rclk) begin
+        if (ram_ren) begin
+          rdata_q <= mem_q[ram_raddr];
+        end
+      end
+      assign ram_rdata = rdata_q;
+    end
+  endgenerate
+`else
+  reg [BITS-1:0] mem_q[0:WORDS-1];
+  reg [BITS-1:0] rdata_q;
+
+  always @(posedge wclk) begin
+    if (ram_wen) begin
+      mem_q[ram_waddr] <= ram_wdata;
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (ram_ren) begin
+      rdata_q <= mem_q[ram_raddr];
+    end
+  end
+
+  assign ram_rdata = rdata_q;
+`endif
+
+endmodule

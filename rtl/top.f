@@ -1,0 +1,1 @@
+rtl/top/al_top.v
