@@ -40,6 +40,14 @@ unit-test:
 
 include dv/tb/tb.mk
 -include model/model.mk
+include dv/model/model.mk
 
 clean:
 	rm -rf $(BUILD) rtl/all.f
+
+# Full-size synthesis and static timing, outside CI
+synth: rtl/all.f
+	mkdir -p $(BUILD)/syn
+	SYN_OUT=$(BUILD)/syn yosys -q -l $(BUILD)/syn/synth.log -c syn/synth.tcl
+	SYN_OUT=$(BUILD)/syn sta -no_splash -exit syn/sta.tcl > $(BUILD)/syn/sta.log
+	sh syn/report.sh $(BUILD)/syn

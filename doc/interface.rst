@@ -169,7 +169,10 @@ outer DF bit: COPY takes the inner DF bit, SET sets it and CLEAR clears it.
 Sequence numbers and Identification values are taken per ESP packet. The
 first ESP packet after an install carries the sequence number written in
 SA_SEQ and Identification 0, and each later ESP packet of that SA takes the
-next value of each (Identification wraps at 2^16). With ESN off an SA can
+next value of each (Identification wraps at 2^16). The numbers are taken
+when the SA is fetched, after checks 1 and 2, so a packet dropped as OUT_DF
+or OUT_LENGTH still uses up its numbers, while one dropped as
+OUT_SA_INVALID or OUT_SA_EXPIRED takes none. With ESN off an SA can
 send sequence numbers up to 2^32 - 1, and with ESN on up to 2^64 - 1. A
 packet that would need a number beyond that is dropped as OUT_SA_EXPIRED,
 and so is every later packet until the SA is installed again.
@@ -284,12 +287,52 @@ Each inbound SA has a 256-bit window below its top, the highest sequence
 number accepted so far. An install sets the top to SA_SEQ and marks it as
 received, so with SA_SEQ = 0 the first acceptable number is 1. A packet is
 accepted only if its sequence number is above the top, or is above the top
-less 256 and not yet received. The check is made once before decryption and
+less 256 and not yet received. While the top is below 256, every number from
+0 up to the top is within the window. The check is made once before decryption and
 made again, together with the update, when the packet has passed every other
 check. The window moves only for packets that pass the ICV check, and no
 sequence number is ever accepted twice. With ESN on, the high 32 bits of the
 sequence number are inferred from the top as in RFC 4303, Appendix A, and
 are confirmed by the ICV.
+
+Reassembly
+~~~~~~~~~~
+
+With CTRL.RAS_EN set, outer fragments are reassembled before the ESP
+checks. Up to 64 datagrams can be open at once, keyed on source,
+destination, protocol and Identification, each with up to 16 fragments and
+at most 9,472 bytes. Payloads are held in 512 pages of 256 bytes. The rules
+seen at the ports are these:
+
+- An exact duplicate of a stored fragment is dropped (RAS_DUPLICATE).
+- Any other overlap poisons the datagram: its pages are freed at once and
+  later fragments of it are dropped (RAS_POISONED) until it times out. The
+  overlapping fragment counts in RAS_OVERLAP.
+- A 17th fragment (RAS_TOO_MANY) or a fragment that ends past 9,472 bytes
+  (RAS_TOO_LARGE) poisons the datagram in the same way.
+- Once the last fragment (MF clear) has fixed the end, a fragment past it, an
+  MF fragment that reaches it, or a second last fragment with another end
+  poisons the datagram (RAS_END). A last fragment that arrives after a
+  stored fragment ending beyond it does the same.
+- A datagram is complete when its bytes received equal the length fixed by
+  its last fragment. From then on a fragment with the same key starts a new
+  datagram, so it can never change one that is waiting to leave.
+- A datagram that is older than RAS_TIMEOUT ticks of RAS_PRESCALE cycles is
+  dropped and its fragments count in RAS_TIMEOUT.
+- When a fragment needs pages and completed datagrams still hold pages, black
+  in is stalled until they have left. Only when no completed datagram holds
+  pages and pages are still short is the oldest open datagram evicted
+  (RAS_EVICTED), and if none can be evicted the fragment is dropped
+  (RAS_NO_ROOM).
+- Reassembled datagrams leave with a new 20-byte header (MF clear, offset 0,
+  new total length and checksum). They are merged with unfragmented packets
+  by a byte-fair round-robin, but a ready datagram is overtaken by at most
+  128 unfragmented packets. At that limit it leaves next and the borrowed
+  bytes are carried in the round-robin's deficit, so one SA is never
+  reordered by more than its replay window.
+
+Every page is back on the free list within one timeout period after the
+traffic stops.
 
 Inbound ordering
 ~~~~~~~~~~~~~~~~
@@ -471,7 +514,8 @@ n  Counter                  Counts
 In each direction, once the engine is idle, the accepted bytes equal the
 delivered bytes plus the dropped bytes: OUT_RX_BYTES = OUT_TX_BYTES +
 OUT_DROP_BYTES, and IN_RX_BYTES = IN_TX_BYTES + RAS_DROP_BYTES +
-DEC_DROP_BYTES. The packet counters balance in the same way.
+DEC_DROP_BYTES. While reassembly is off the packet counters balance in the
+same way.
 
 Exception reports
 -----------------
@@ -489,12 +533,16 @@ Beat Contents
      55:48 the number of snapshot bytes that follow (0 to 64)
 1    bits 31:0 SPI (0 if none)
 2    the 64-bit sequence number (0 if none)
-3-10 the first bytes of the packet as received, up to 64, in stream order
+3-10 the first bytes of the packet as received, in stream order, up to 64 and
+     never beyond the packet's total length
 ==== ===============================================================================
 
 Reports are sent for OUT_DF, OUT_SA_EXPIRED, RAS_NOT_ESP
 and DEC_NO_SA. For outbound reports the snapshot is the inner packet, and
-for inbound reports the outer packet.
+for inbound reports the outer packet. Outbound reports carry the SA's SPI
+and sequence 0. A DEC_NO_SA report carries SA 0, the SPI and the 32-bit
+sequence number from the packet, and a RAS_NOT_ESP report carries zeros in
+all three.
 
 Interrupt
 ---------

@@ -107,6 +107,24 @@ struct RedPacket {
 struct InboundResult {
   std::vector<RedPacket> delivered;  // zero or one packet with reassembly off
   int drop_stat = -1;                // counter that counted the drop, or -1
+  // DEC_REPLAY drops only: the counter the hardware uses instead when the
+  // pre-check saw the window before an earlier packet of the SA committed
+  int alt_drop_stat = -1;
+  bool held = false;        // fragment stored for reassembly, so far counted as received only
+  bool unmodelled = false;  // short fragment, which the model does not follow
+};
+
+// Options of a peer ESP packet, for building good and bad inbound traffic
+struct PeerOptions {
+  uint8_t tos = 0;
+  bool df = false;
+  int pad_extra = 0;          // padding beyond the minimum, pad length stays below 256
+  uint8_t next_header = 4;
+  bool bad_padding = false;   // first padding byte wrong, needs some padding
+  bool corrupt_icv = false;   // last ICV byte flipped
+  bool corrupt_text = false;  // first encrypted byte flipped after sealing
+  int outer_options = 0;      // 32-bit option words in the outer header (zero bytes)
+  uint8_t ttl = 64;
 };
 
 // Outcome of one outbound packet
@@ -118,6 +136,9 @@ struct OutboundResult {
 class Model {
  public:
   Model();
+  ~Model();
+  Model(const Model& other);
+  Model& operator=(const Model& other);
 
   // Reset state: every SA invalid, counters zero, registers at reset values
   void reset();
@@ -137,7 +158,34 @@ class Model {
   // Counter n after every packet so far
   uint64_t counter(int n) const;
 
-  // Exception reports expected on m_exc, each as its bytes on the wire
+  // Highest value counter n may have. Only OUT_TX_FRAMES differs from
+  // counter(), by the may_abort frames of short packets that left unmarked.
+  uint64_t counter_max(int n) const;
+
+  // Moves one count from one drop counter to another, for outcomes that the
+  // specification leaves to timing (DEC_REPLAY against alt_drop_stat)
+  void recount(int from, int to);
+
+  // SA commands return BUSY while this is set (memory initialization)
+  void set_initializing(bool on);
+
+  // IRQ_STATUS as the events so far leave it, and its W1C clear
+  uint32_t irq_status() const;
+  void irq_clear(uint32_t bits);
+
+  // False once reassembly met a case the model does not follow
+  bool counters_exact() const;
+
+  // Every open or poisoned datagram times out now (its stored fragments
+  // count in RAS_TIMEOUT); call when the hardware timeout has surely passed
+  void ras_timeout();
+
+  // Datagrams open or poisoned, and free reassembly pages
+  int ras_open() const;
+  int ras_free_pages() const;
+
+  // Exception reports expected on m_exc, each as its bytes on the wire, in
+  // call order. Reports of the two directions may interleave differently.
   std::deque<Bytes> exceptions;
 
   // Next outbound sequence number and Identification of an SA
@@ -149,6 +197,12 @@ class Model {
   static Bytes peer_encapsulate(const SaConfig& sa, const Bytes& inner, uint64_t seq,
                                 uint16_t ident, uint8_t tos, bool df, int pad_extra = 0,
                                 uint8_t next_header = 4);
+
+  static Bytes peer_encapsulate(const SaConfig& sa, const Bytes& inner, uint64_t seq,
+                                uint16_t ident, const PeerOptions& options);
+
+  // Fragments of an IPv4 packet at an MTU, as an RFC 791 router cuts them
+  static std::vector<Bytes> fragment(const Bytes& packet, int mtu);
 
   // IPv4 helpers
   static uint16_t ip_checksum(const uint8_t* header, int length);

@@ -1,0 +1,26 @@
+# Synthesis of al_top onto IHP SG13G2 with the SRAM macros as black boxes
+set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+set out $::env(SYN_OUT)
+set stdlib $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+
+yosys read_liberty -lib $stdlib
+foreach lib [glob $pdk/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
+  yosys read_liberty -lib $lib
+}
+yosys read_slang -DSYNTHESIS -Irtl/include -f rtl/all.f --top al_top
+yosys hierarchy -check -top al_top
+yosys synth -top al_top -flatten -run begin:fine
+yosys memory_map
+yosys opt -full
+yosys techmap
+yosys opt -fast
+yosys dfflegalize -cell {$_DFF_PN0_} 01 -cell {$_DFF_PN1_} 01 -cell {$_DFF_P_} 01
+yosys dfflibmap -liberty $stdlib -dont_use sg13g2_dfrbp_2
+yosys abc -D 12500 -liberty $stdlib -dont_use sg13g2_lgcp_1 -dont_use sg13g2_sighold -dont_use sg13g2_slgcp_1
+yosys opt_clean -purge
+yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
+yosys setundef -zero
+yosys splitnets -ports
+yosys opt_clean -purge
+yosys tee -o $out/cells.rpt stat -liberty $stdlib
+yosys write_verilog -noattr -noexpr -nohex -nodec $out/al_top.v
