@@ -32,7 +32,7 @@ test: unit-test tb-run
 unit-test:
 	@set -e; for unit in $(UNITS); do \
 	  if [ -f dv/unit/$$unit/Makefile ]; then \
-	    $(MAKE) --no-print-directory -C dv/unit/$$unit run SEED=$(SEED); \
+	    $(MAKE) --no-print-directory -C dv/unit/$$unit test SEED=$(SEED); \
 	  else \
 	    echo "unit $$unit: no unit testbench"; \
 	  fi; \

@@ -111,17 +111,26 @@ Header FIFO (al_enc to al_frg)
    One entry per ESP packet, in stream order. ``enc_hdr_data`` is the
    complete outer IPv4 header of the unfragmented ESP packet with its
    checksum. ``enc_hdr_mtu`` is the SA's MTU. ``enc_hdr_count`` is set on
-   the last ESP packet of an inner packet, which then carries the inner
-   packet's ingress length in ``enc_hdr_ingress_len``, so al_frg counts each
-   delivered inner packet once. The FIFO is four entries inside al_frg.
+   the last ESP packet of an inner packet, so al_frg counts each delivered
+   inner packet once. The header is posted when the packet's fate is
+   decided, long before its red ``tlast``. The FIFO is four entries inside
+   al_frg.
+
+Outbound sideband
+   ``enc_esp_tuser`` and ``gcm_oesp_tuser`` are ``AL_ESP_USER_W`` bits wide.
+   Bit ``AL_ESP_USER_ABORT`` is the abort mark below. On the last beat of an
+   ESP packet that ends an inner packet, the bits from
+   ``AL_ESP_USER_LEN_LSB`` carry the inner packet's ingress length, which
+   al_frg adds to OUT_TX_BYTES. al_enc holds that last beat until the red
+   ``tlast`` of the inner packet has been seen. The inbound ``dec_esp_tuser``
+   and ``gcm_iesp_tuser`` are one bit wide and are passed through unused.
 
 Abort marking
-   When a red stream ends before its total length, al_enc sets
-   ``enc_esp_tuser`` on every beat from then to the end of every ESP packet
-   of that inner packet. al_frg keeps the mark sticky for the rest of the
-   ESP packet and sets ``m_black_tuser`` on the last beat of every frame
-   that ends after the mark was seen. Aborted frames and packets are not
-   counted as sent.
+   When a red stream ends before its total length, al_enc sets the abort
+   bit on every beat from then to the end of every ESP packet of that inner
+   packet. al_frg keeps the mark sticky for the rest of the ESP packet and
+   sets ``m_black_tuser`` on the last beat of every frame that ends after
+   the mark was seen. Aborted frames and packets are not counted as sent.
 
 Inbound path
 ------------

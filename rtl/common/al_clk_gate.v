@@ -15,12 +15,15 @@ module al_clk_gate (
 `else
   reg enable_latched;
 
-  // Latch is transparent while the clock is low
+  // Latch is transparent while the clock is low, the standard glitch-free gate
+  /* verilator lint_off LATCH */
   always @(*) begin
     if (!clk_in) begin
       enable_latched = clk_en | test_en;
     end
   end
+
+  /* verilator lint_on LATCH */
 
   assign clk_out = clk_in & enable_latched;
 `endif

@@ -153,3 +153,6 @@ localparam AL_TIMER_W = 16;
 localparam AL_PKT_USER_W = AL_LEN_W + 1;
 localparam AL_PKT_USER_SHORT = 0;
 localparam AL_PKT_USER_LEN_LSB = 1;
+localparam AL_ESP_USER_W = AL_PKT_USER_W;
+localparam AL_ESP_USER_ABORT = 0;
+localparam AL_ESP_USER_LEN_LSB = 1;

@@ -137,7 +137,7 @@ module al_top (
   wire [AL_KEEP_W-1:0] enc_esp_tkeep;
   wire enc_esp_tlast;
   wire enc_esp_tvalid;
-  wire enc_esp_tuser;
+  wire [AL_ESP_USER_W-1:0] enc_esp_tuser;
   wire gcm_oin_tready;
   wire [AL_DATA_W-1:0] dec_esp_tdata;
   wire [AL_KEEP_W-1:0] dec_esp_tkeep;
@@ -149,7 +149,7 @@ module al_top (
   wire [AL_KEEP_W-1:0] gcm_oesp_tkeep;
   wire gcm_oesp_tlast;
   wire gcm_oesp_tvalid;
-  wire gcm_oesp_tuser;
+  wire [AL_ESP_USER_W-1:0] gcm_oesp_tuser;
   wire frg_esp_tready;
   wire [AL_DATA_W-1:0] gcm_iesp_tdata;
   wire [AL_KEEP_W-1:0] gcm_iesp_tkeep;
@@ -168,7 +168,6 @@ module al_top (
   wire enc_hdr_valid;
   wire [AL_IPV4_HDR_BYTES*8-1:0] enc_hdr_data;
   wire [AL_LEN_W-1:0] enc_hdr_mtu;
-  wire [AL_LEN_W-1:0] enc_hdr_ingress_len;
   wire enc_hdr_count;
   wire frg_hdr_ready;
   wire [AL_DATA_W-1:0] ras_pkt_tdata;
@@ -300,7 +299,6 @@ module al_top (
       .enc_hdr_valid(enc_hdr_valid),
       .enc_hdr_data(enc_hdr_data),
       .enc_hdr_mtu(enc_hdr_mtu),
-      .enc_hdr_ingress_len(enc_hdr_ingress_len),
       .enc_hdr_count(enc_hdr_count),
       .frg_hdr_ready(frg_hdr_ready),
       .enc_stat_rx_valid(enc_stat_rx_valid),
@@ -397,7 +395,6 @@ module al_top (
       .enc_hdr_valid(enc_hdr_valid),
       .enc_hdr_data(enc_hdr_data),
       .enc_hdr_mtu(enc_hdr_mtu),
-      .enc_hdr_ingress_len(enc_hdr_ingress_len),
       .enc_hdr_count(enc_hdr_count),
       .frg_hdr_ready(frg_hdr_ready),
       .frg_stat_tx_valid(frg_stat_tx_valid),

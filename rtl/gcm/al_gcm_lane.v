@@ -1,0 +1,221 @@
+// An AES lane takes a counter block with its own copy of the key and runs one
+// round per cycle, expanding the key on the fly. The load cycle already does
+// round 1, so the result sits in the state register Nr cycles after the load
+// and the next block can be loaded in that same cycle. The lane clock runs
+// only while a block is being loaded, worked on or read out.
+module al_gcm_lane #(
+    parameter TAG_W = 6
+) (
+    clk,
+    rst_n,
+    lane_load,
+    lane_key,
+    lane_aes256,
+    lane_block,
+    lane_tag_in,
+    lane_avail,
+    lane_busy,
+    lane_done,
+    lane_done_aes256,
+    lane_result,
+    lane_tag
+);
+
+  // Shared constants, most of which belong to other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "al_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire lane_load;
+  input wire [AL_KEY_W-1:0] lane_key;
+  input wire lane_aes256;
+  input wire [AL_BLOCK_W-1:0] lane_block;
+  input wire [TAG_W-1:0] lane_tag_in;
+  output wire lane_avail;
+  output wire lane_busy;
+  output wire lane_done;
+  output wire lane_done_aes256;
+  output wire [AL_BLOCK_W-1:0] lane_result;
+  output wire [TAG_W-1:0] lane_tag;
+
+  localparam BYTE_W = 8;
+  localparam WORD_W = 32;
+  localparam BLOCK_BYTES = AL_BLOCK_W / BYTE_W;
+  localparam ROUND_W = 4;
+  localparam [ROUND_W-1:0] ROUNDS_128 = AL_AES128_ROUNDS;
+  localparam [ROUND_W-1:0] ROUNDS_256 = AL_AES256_ROUNDS;
+  localparam [ROUND_W-1:0] FIRST_ROUND = 1;
+  localparam [BYTE_W-1:0] AES_POLY = 8'h1b;
+  localparam [BYTE_W-1:0] RCON_FIRST = 8'h01;
+
+  function [BYTE_W-1:0] xtime;
+    input [BYTE_W-1:0] value;
+    begin
+      xtime = {value[BYTE_W-2:0], 1'b0} ^ (value[BYTE_W-1] ? AES_POLY : {BYTE_W{1'b0}});
+    end
+  endfunction
+
+  function [WORD_W-1:0] mix_column;
+    input [WORD_W-1:0] column;
+    reg [BYTE_W-1:0] a0;
+    reg [BYTE_W-1:0] a1;
+    reg [BYTE_W-1:0] a2;
+    reg [BYTE_W-1:0] a3;
+    begin
+      a0 = column[3*BYTE_W+:BYTE_W];
+      a1 = column[2*BYTE_W+:BYTE_W];
+      a2 = column[BYTE_W+:BYTE_W];
+      a3 = column[0+:BYTE_W];
+      mix_column[3*BYTE_W+:BYTE_W] = xtime(a0 ^ a1) ^ a1 ^ a2 ^ a3;
+      mix_column[2*BYTE_W+:BYTE_W] = xtime(a1 ^ a2) ^ a0 ^ a2 ^ a3;
+      mix_column[BYTE_W+:BYTE_W] = xtime(a2 ^ a3) ^ a0 ^ a1 ^ a3;
+      mix_column[0+:BYTE_W] = xtime(a3 ^ a0) ^ a0 ^ a1 ^ a2;
+    end
+  endfunction
+
+  wire lane_clk;
+  wire lane_clk_en;
+
+  reg [AL_BLOCK_W-1:0] state_q;
+  reg [AL_BLOCK_W-1:0] key_a_q;
+  reg [AL_BLOCK_W-1:0] key_b_q;
+  reg [BYTE_W-1:0] rcon_q;
+  reg [ROUND_W-1:0] round_q;
+  reg aes256_q;
+  reg [TAG_W-1:0] tag_q;
+  reg running_q;
+  reg done_q;
+
+  wire [AL_BLOCK_W-1:0] round_in;
+  wire [AL_BLOCK_W-1:0] key_a;
+  wire [AL_BLOCK_W-1:0] key_b;
+  wire [BYTE_W-1:0] rcon;
+  wire [ROUND_W-1:0] round;
+  wire aes256;
+  wire final_round;
+  wire advance;
+
+  wire [WORD_W-1:0] sub_word;
+  wire rotate;
+  wire direct_b;
+  wire [WORD_W-1:0] schedule_word;
+  wire [WORD_W-1:0] word0;
+  wire [WORD_W-1:0] word1;
+  wire [WORD_W-1:0] word2;
+  wire [WORD_W-1:0] word3;
+  wire [AL_BLOCK_W-1:0] expanded;
+  wire [AL_BLOCK_W-1:0] round_key;
+
+  wire [AL_BLOCK_W-1:0] sub_bytes;
+  wire [AL_BLOCK_W-1:0] shift_rows;
+  wire [AL_BLOCK_W-1:0] mix_columns;
+  wire [AL_BLOCK_W-1:0] round_out;
+
+  // Clock enable follows the load
+  assign lane_clk_en = lane_load | running_q | done_q;
+
+  al_clk_gate u_clk_gate (
+      .clk_in (clk),
+      .clk_en (lane_clk_en),
+      .test_en(1'b0),
+      .clk_out(lane_clk)
+  );
+
+  // Round inputs, from the issue bus in the load cycle
+  assign round_in = lane_load ? (lane_block ^ lane_key[AL_KEY_W-1-:AL_BLOCK_W]) : state_q;
+  assign key_a = lane_load ? lane_key[AL_KEY_W-1-:AL_BLOCK_W] : key_a_q;
+  assign key_b = lane_load ? (lane_aes256 ? lane_key[AL_BLOCK_W-1:0] : lane_key[AL_KEY_W-1-:AL_BLOCK_W]) : key_b_q;
+  assign rcon = lane_load ? RCON_FIRST : rcon_q;
+  assign round = lane_load ? FIRST_ROUND : round_q;
+  assign aes256 = lane_load ? lane_aes256 : aes256_q;
+  assign final_round = (round == (aes256 ? ROUNDS_256 : ROUNDS_128));
+  assign advance = lane_load | running_q;
+
+  // Key schedule step
+  // AES-128 keeps key_a equal to key_b. AES-256 keeps the two previous round
+  // keys and uses key_b unchanged in round 1.
+  genvar k;
+  generate
+    for (k = 0; k < WORD_W / BYTE_W; k = k + 1) begin : g_key_sbox
+      al_gcm_sbox u_sbox (
+          .sbox_in (key_b[k*BYTE_W+:BYTE_W]),
+          .sbox_out(sub_word[k*BYTE_W+:BYTE_W])
+      );
+    end
+  endgenerate
+
+  assign rotate = ~aes256 | ~round[0];
+  assign direct_b = aes256 & (round == FIRST_ROUND);
+  assign schedule_word = rotate ? ({sub_word[WORD_W-BYTE_W-1:0], sub_word[WORD_W-1-:BYTE_W]} ^
+                                   {rcon, {(WORD_W - BYTE_W) {1'b0}}}) : sub_word;
+  assign word0 = key_a[3*WORD_W+:WORD_W] ^ schedule_word;
+  assign word1 = key_a[2*WORD_W+:WORD_W] ^ word0;
+  assign word2 = key_a[WORD_W+:WORD_W] ^ word1;
+  assign word3 = key_a[0+:WORD_W] ^ word2;
+  assign expanded = {word0, word1, word2, word3};
+  assign round_key = direct_b ? key_b : expanded;
+
+  // SubBytes and ShiftRows, byte 0 in the top bits
+  genvar n;
+  generate
+    for (n = 0; n < BLOCK_BYTES; n = n + 1) begin : g_state_sbox
+      al_gcm_sbox u_sbox (
+          .sbox_in (round_in[AL_BLOCK_W-1-n*BYTE_W-:BYTE_W]),
+          .sbox_out(sub_bytes[AL_BLOCK_W-1-n*BYTE_W-:BYTE_W])
+      );
+      assign shift_rows[AL_BLOCK_W-1-n*BYTE_W-:BYTE_W] =
+          sub_bytes[AL_BLOCK_W-1-(4*(((n/4)+(n%4))%4)+(n%4))*BYTE_W-:BYTE_W];
+    end
+  endgenerate
+
+  // MixColumns and AddRoundKey
+  genvar c;
+  generate
+    for (c = 0; c < BLOCK_BYTES / 4; c = c + 1) begin : g_mix
+      assign mix_columns[AL_BLOCK_W-1-c*WORD_W-:WORD_W] = mix_column(
+          shift_rows[AL_BLOCK_W-1-c*WORD_W-:WORD_W]
+      );
+    end
+  endgenerate
+
+  assign round_out = (final_round ? shift_rows : mix_columns) ^ round_key;
+
+  // Datapath registers
+  always @(posedge lane_clk) begin
+    if (advance) begin
+      state_q <= round_out;
+      key_a_q <= aes256 ? (direct_b ? key_a : key_b) : expanded;
+      key_b_q <= direct_b ? key_b : expanded;
+      rcon_q  <= rotate ? xtime(rcon) : rcon;
+      round_q <= round + 1'b1;
+    end
+  end
+
+  // Control
+  always @(posedge lane_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      done_q <= 1'b0;
+      aes256_q <= 1'b0;
+      tag_q <= {TAG_W{1'b0}};
+    end else begin
+      running_q <= advance & ~final_round;
+      done_q <= advance & final_round;
+      if (lane_load) begin
+        aes256_q <= lane_aes256;
+        tag_q <= lane_tag_in;
+      end
+    end
+  end
+
+  // Free for a load in the next cycle
+  assign lane_avail = running_q ? (round_q == (aes256_q ? ROUNDS_256 : ROUNDS_128)) : ~lane_load;
+  assign lane_busy = running_q | done_q;
+  assign lane_done = done_q;
+  assign lane_done_aes256 = aes256_q;
+  assign lane_result = state_q;
+  assign lane_tag = tag_q;
+
+endmodule
