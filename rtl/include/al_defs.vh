@@ -1,5 +1,8 @@
 // Alliston-IPsec shared constants, included inside module bodies
 
+// Every unit takes only the constants it needs
+/* verilator lint_off UNUSEDPARAM */
+
 // Stream geometry
 localparam AL_DATA_W = 64;
 localparam AL_KEEP_W = 8;
@@ -156,3 +159,5 @@ localparam AL_PKT_USER_LEN_LSB = 1;
 localparam AL_ESP_USER_W = AL_PKT_USER_W;
 localparam AL_ESP_USER_ABORT = 0;
 localparam AL_ESP_USER_LEN_LSB = 1;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,8 @@
 // Alliston-IPsec APB register map, mirrored in sw/al_regs.h
 
+// Every unit takes only the constants it needs
+/* verilator lint_off UNUSEDPARAM */
+
 localparam AL_APB_ADDR_W = 12;
 localparam AL_APB_DATA_W = 32;
 
@@ -53,3 +56,5 @@ localparam AL_SA_CMDST_CODE_LSB = 4;
 
 // Statistics, 64-bit counters at base + 8 * id, low word first
 localparam AL_REG_STATS_BASE = 12'h400;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,153 @@
+// The merger switches between the whole-packet class and the reassembled
+// datagram class only at packet boundaries. When both have a packet waiting it
+// takes the class that is behind in bytes, using one signed deficit that
+// counts whole-packet bytes up and datagram bytes down and is clamped to one
+// largest datagram each way, so an idle class cannot bank more credit.
+module al_ras_merge (
+    clk,
+    rst_n,
+    ras_whl_tdata,
+    ras_whl_tkeep,
+    ras_whl_tlast,
+    ras_whl_tvalid,
+    ras_whl_tuser,
+    ras_whl_tready,
+    ras_dgm_tdata,
+    ras_dgm_tkeep,
+    ras_dgm_tlast,
+    ras_dgm_tvalid,
+    ras_dgm_tuser,
+    ras_dgm_tready,
+    ras_pkt_tdata,
+    ras_pkt_tkeep,
+    ras_pkt_tlast,
+    ras_pkt_tvalid,
+    ras_pkt_tuser,
+    dec_pkt_tready
+);
+
+  // Most shared constants belong to other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "al_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [AL_DATA_W-1:0] ras_whl_tdata;
+  input wire [AL_KEEP_W-1:0] ras_whl_tkeep;
+  input wire ras_whl_tlast;
+  input wire ras_whl_tvalid;
+  input wire [AL_PKT_USER_W-1:0] ras_whl_tuser;
+  output wire ras_whl_tready;
+  input wire [AL_DATA_W-1:0] ras_dgm_tdata;
+  input wire [AL_KEEP_W-1:0] ras_dgm_tkeep;
+  input wire ras_dgm_tlast;
+  input wire ras_dgm_tvalid;
+  input wire [AL_PKT_USER_W-1:0] ras_dgm_tuser;
+  output wire ras_dgm_tready;
+  output wire [AL_DATA_W-1:0] ras_pkt_tdata;
+  output wire [AL_KEEP_W-1:0] ras_pkt_tkeep;
+  output wire ras_pkt_tlast;
+  output wire ras_pkt_tvalid;
+  output wire [AL_PKT_USER_W-1:0] ras_pkt_tuser;
+  input wire dec_pkt_tready;
+
+  localparam OUTQ_DEPTH = 2;
+  localparam OUTQ_LEVEL_W = $clog2(OUTQ_DEPTH) + 1;
+  localparam OUTQ_W = AL_DATA_W + AL_KEEP_W + 1 + AL_PKT_USER_W;
+  localparam DEFICIT_W = 16;
+  localparam BYTES_W = 4;
+  localparam [DEFICIT_W-1:0] QUANTUM = AL_MAX_DATAGRAM;
+  localparam CLASS_WHOLE = 1'b0;
+  localparam CLASS_DATAGRAM = 1'b1;
+
+  function [BYTES_W-1:0] keep_bytes;
+    input [AL_KEEP_W-1:0] keep;
+    integer i;
+    begin
+      keep_bytes = {BYTES_W{1'b0}};
+      for (i = 0; i < AL_KEEP_W; i = i + 1) begin
+        keep_bytes = keep_bytes + {{(BYTES_W - 1) {1'b0}}, keep[i]};
+      end
+    end
+  endfunction
+
+  reg                             ras_busy_q;
+  reg                             ras_class_q;
+  reg signed  [    DEFICIT_W-1:0] ras_deficit_q;
+
+  wire                            ras_pick;
+  wire                            ras_class;
+  wire                            ras_in_valid;
+  wire        [    AL_DATA_W-1:0] ras_in_data;
+  wire        [    AL_KEEP_W-1:0] ras_in_keep;
+  wire                            ras_in_last;
+  wire        [AL_PKT_USER_W-1:0] ras_in_user;
+  wire                            ras_outq_in_ready;
+  wire                            ras_in_fire;
+  wire signed [    DEFICIT_W-1:0] ras_beat_bytes;
+  wire signed [    DEFICIT_W-1:0] ras_deficit_next;
+
+  // Class choice at a packet boundary
+  assign ras_pick = (ras_whl_tvalid && ras_dgm_tvalid) ?
+      (ras_deficit_q > 0 ? CLASS_DATAGRAM : CLASS_WHOLE) :
+      (ras_dgm_tvalid ? CLASS_DATAGRAM : CLASS_WHOLE);
+  assign ras_class = ras_busy_q ? ras_class_q : ras_pick;
+
+  assign ras_in_valid = (ras_class == CLASS_DATAGRAM) ? ras_dgm_tvalid : ras_whl_tvalid;
+  assign ras_in_data = (ras_class == CLASS_DATAGRAM) ? ras_dgm_tdata : ras_whl_tdata;
+  assign ras_in_keep = (ras_class == CLASS_DATAGRAM) ? ras_dgm_tkeep : ras_whl_tkeep;
+  assign ras_in_last = (ras_class == CLASS_DATAGRAM) ? ras_dgm_tlast : ras_whl_tlast;
+  assign ras_in_user = (ras_class == CLASS_DATAGRAM) ? ras_dgm_tuser : ras_whl_tuser;
+  assign ras_whl_tready = ras_outq_in_ready && (ras_class == CLASS_WHOLE);
+  assign ras_dgm_tready = ras_outq_in_ready && (ras_class == CLASS_DATAGRAM);
+  assign ras_in_fire = ras_in_valid && ras_outq_in_ready;
+
+  // Byte-fair deficit
+  assign ras_beat_bytes = {{(DEFICIT_W - BYTES_W) {1'b0}}, keep_bytes(ras_in_keep)};
+  assign ras_deficit_next = (ras_class == CLASS_DATAGRAM) ? ras_deficit_q - ras_beat_bytes :
+      ras_deficit_q + ras_beat_bytes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_busy_q    <= 1'b0;
+      ras_class_q   <= CLASS_WHOLE;
+      ras_deficit_q <= {DEFICIT_W{1'b0}};
+    end else if (ras_in_fire) begin
+      ras_busy_q  <= !ras_in_last;
+      ras_class_q <= ras_class;
+      if (ras_deficit_next > $signed(QUANTUM)) begin
+        ras_deficit_q <= $signed(QUANTUM);
+      end else if (ras_deficit_next < -$signed(QUANTUM)) begin
+        ras_deficit_q <= -$signed(QUANTUM);
+      end else begin
+        ras_deficit_q <= ras_deficit_next;
+      end
+    end
+  end
+
+  // Output register stage
+  wire [      OUTQ_W-1:0] ras_outq_data;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OUTQ_LEVEL_W-1:0] ras_outq_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  al_fifo #(
+      .WIDTH(OUTQ_W),
+      .DEPTH(OUTQ_DEPTH)
+  ) u_outq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ras_in_valid),
+      .in_ready (ras_outq_in_ready),
+      .in_data  ({ras_in_user, ras_in_last, ras_in_keep, ras_in_data}),
+      .out_valid(ras_pkt_tvalid),
+      .out_ready(dec_pkt_tready),
+      .out_data (ras_outq_data),
+      .level    (ras_outq_level)
+  );
+
+  assign {ras_pkt_tuser, ras_pkt_tlast, ras_pkt_tkeep, ras_pkt_tdata} = ras_outq_data;
+
+endmodule
