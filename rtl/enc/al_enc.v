@@ -1,0 +1,354 @@
+// Outbound encapsulator
+//
+// Red packets are written into the ingress FIFO and parsed there, a setup stage
+// fetches each packet's SA and decides its fate ahead of the stream, and the
+// reader and emitter turn the FIFO contents into ESP packets for al_gcm. The
+// ingress write side takes clk alone, so it can move to the free-running clock
+// when the rest of the unit is gated.
+module al_enc (
+    clk,
+    rst_n,
+    s_red_tdata,
+    s_red_tkeep,
+    s_red_tlast,
+    s_red_tvalid,
+    s_red_tuser,
+    s_red_tready,
+    csr_init_done,
+    enc_ofetch_valid,
+    enc_ofetch_index,
+    enc_ofetch_count,
+    sad_ofetch_ready,
+    sad_orsp_valid,
+    sad_orsp_status,
+    sad_orsp_key,
+    sad_orsp_h,
+    sad_orsp_salt,
+    sad_orsp_spi,
+    sad_orsp_src,
+    sad_orsp_dst,
+    sad_orsp_mode,
+    sad_orsp_seq,
+    sad_orsp_ident,
+    enc_job_valid,
+    enc_job_key,
+    enc_job_aes256,
+    enc_job_h,
+    enc_job_salt,
+    enc_job_iv,
+    enc_job_spi,
+    enc_job_seq,
+    enc_job_esn,
+    enc_job_text_len,
+    gcm_ojob_ready,
+    enc_esp_tdata,
+    enc_esp_tkeep,
+    enc_esp_tlast,
+    enc_esp_tvalid,
+    enc_esp_tuser,
+    gcm_oin_tready,
+    enc_hdr_valid,
+    enc_hdr_data,
+    enc_hdr_mtu,
+    enc_hdr_count,
+    frg_hdr_ready,
+    enc_stat_rx_valid,
+    enc_stat_rx_bytes,
+    enc_stat_drop_valid,
+    enc_stat_drop_id,
+    enc_stat_drop_bytes,
+    enc_stat_note_valid,
+    enc_stat_note_id,
+    enc_exc_valid,
+    enc_exc_data,
+    enc_exc_keep,
+    enc_exc_last
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Most shared constants are not used here
+  `include "al_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [AL_DATA_W-1:0] s_red_tdata;
+  input wire [AL_KEEP_W-1:0] s_red_tkeep;
+  input wire s_red_tlast;
+  input wire s_red_tvalid;
+  input wire [AL_SA_W-1:0] s_red_tuser;
+  output wire s_red_tready;
+  input wire csr_init_done;
+  output wire enc_ofetch_valid;
+  output wire [AL_SA_W-1:0] enc_ofetch_index;
+  output wire [AL_RESERVE_W-1:0] enc_ofetch_count;
+  input wire sad_ofetch_ready;
+  input wire sad_orsp_valid;
+  input wire [AL_OFST_W-1:0] sad_orsp_status;
+  input wire [AL_KEY_W-1:0] sad_orsp_key;
+  input wire [AL_BLOCK_W-1:0] sad_orsp_h;
+  input wire [32-1:0] sad_orsp_salt;
+  input wire [32-1:0] sad_orsp_spi;
+  input wire [32-1:0] sad_orsp_src;
+  input wire [32-1:0] sad_orsp_dst;
+  input wire [AL_MODE_W-1:0] sad_orsp_mode;
+  input wire [AL_SEQ_W-1:0] sad_orsp_seq;
+  input wire [AL_IDENT_W-1:0] sad_orsp_ident;
+  output wire enc_job_valid;
+  output wire [AL_KEY_W-1:0] enc_job_key;
+  output wire enc_job_aes256;
+  output wire [AL_BLOCK_W-1:0] enc_job_h;
+  output wire [32-1:0] enc_job_salt;
+  output wire [64-1:0] enc_job_iv;
+  output wire [32-1:0] enc_job_spi;
+  output wire [AL_SEQ_W-1:0] enc_job_seq;
+  output wire enc_job_esn;
+  output wire [AL_LEN_W-1:0] enc_job_text_len;
+  input wire gcm_ojob_ready;
+  output wire [AL_DATA_W-1:0] enc_esp_tdata;
+  output wire [AL_KEEP_W-1:0] enc_esp_tkeep;
+  output wire enc_esp_tlast;
+  output wire enc_esp_tvalid;
+  output wire [AL_ESP_USER_W-1:0] enc_esp_tuser;
+  input wire gcm_oin_tready;
+  output wire enc_hdr_valid;
+  output wire [AL_IPV4_HDR_BYTES*8-1:0] enc_hdr_data;
+  output wire [AL_LEN_W-1:0] enc_hdr_mtu;
+  output wire enc_hdr_count;
+  input wire frg_hdr_ready;
+  output wire enc_stat_rx_valid;
+  output wire [AL_LEN_W-1:0] enc_stat_rx_bytes;
+  output wire enc_stat_drop_valid;
+  output wire [AL_STAT_ID_W-1:0] enc_stat_drop_id;
+  output wire [AL_LEN_W-1:0] enc_stat_drop_bytes;
+  output wire enc_stat_note_valid;
+  output wire [AL_STAT_ID_W-1:0] enc_stat_note_id;
+  output wire enc_exc_valid;
+  output wire [AL_DATA_W-1:0] enc_exc_data;
+  output wire [AL_KEEP_W-1:0] enc_exc_keep;
+  output wire enc_exc_last;
+
+  localparam SLOT_W = 6;
+  localparam BEAT_W = AL_LEN_W - 2;
+  localparam PAD_W = 2;
+
+  // Ingress to setup and reader
+  wire enc_in_data_valid;
+  wire [AL_DATA_W-1:0] enc_in_data;
+  wire enc_read_data_ready;
+  wire [BEAT_W-1:0] enc_in_open_beats;
+  wire enc_in_desc_valid;
+  wire [AL_SA_W-1:0] enc_in_desc_sa;
+  wire [AL_LEN_W-1:0] enc_in_desc_len;
+  wire [7:0] enc_in_desc_tos;
+  wire enc_in_desc_df;
+  wire enc_in_desc_options;
+  wire enc_in_desc_malformed;
+  wire enc_in_desc_oversize;
+  wire enc_setup_desc_pop;
+  wire enc_in_end_valid;
+  wire [AL_LEN_W-1:0] enc_in_end_len;
+  wire [BEAT_W-1:0] enc_in_end_last;
+  wire enc_in_end_short;
+  wire enc_read_release;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Slot occupancy and FIFO full are read only by the bound checker.
+  wire [SLOT_W:0] enc_in_slots_used;
+  wire enc_in_fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Setup to reader and emitter
+  wire enc_setup_rplan_valid;
+  wire enc_setup_rplan_drop;
+  wire [AL_STAT_ID_W-1:0] enc_setup_rplan_drop_id;
+  wire enc_setup_rplan_exc;
+  wire [AL_SA_W-1:0] enc_setup_rplan_sa;
+  wire [32-1:0] enc_setup_rplan_spi;
+  wire [AL_LEN_W-1:0] enc_setup_rplan_len;
+  wire [BEAT_W-1:0] enc_setup_rplan_beats;
+  wire enc_read_rplan_pop;
+  wire enc_setup_eplan_valid;
+  wire [32-1:0] enc_setup_eplan_spi;
+  wire [AL_SEQ_W-1:0] enc_setup_eplan_seq;
+  wire [AL_LEN_W-1:0] enc_setup_eplan_len;
+  wire [PAD_W-1:0] enc_setup_eplan_pad;
+  wire [BEAT_W-1:0] enc_setup_eplan_last_beat;
+  wire enc_setup_eplan_half;
+  wire enc_emit_eplan_pop;
+
+  // Reader to emitter
+  wire enc_read_inner_valid;
+  wire [AL_DATA_W-1:0] enc_read_inner_data;
+  wire enc_read_inner_short;
+  wire enc_emit_inner_pop;
+  wire enc_read_len_valid;
+  wire [AL_LEN_W-1:0] enc_read_len;
+  wire enc_emit_len_pop;
+
+  // Ingress, on the clock that later becomes free-running
+  al_enc_ingress u_ingress (
+      .wclk(clk),
+      .rclk(clk),
+      .rst_n(rst_n),
+      .s_red_tdata(s_red_tdata),
+      .s_red_tkeep(s_red_tkeep),
+      .s_red_tlast(s_red_tlast),
+      .s_red_tvalid(s_red_tvalid),
+      .s_red_tuser(s_red_tuser),
+      .s_red_tready(s_red_tready),
+      .csr_init_done(csr_init_done),
+      .enc_stat_rx_valid(enc_stat_rx_valid),
+      .enc_stat_rx_bytes(enc_stat_rx_bytes),
+      .enc_in_data_valid(enc_in_data_valid),
+      .enc_in_data(enc_in_data),
+      .enc_read_data_ready(enc_read_data_ready),
+      .enc_in_fifo_full(enc_in_fifo_full),
+      .enc_in_desc_valid(enc_in_desc_valid),
+      .enc_in_desc_sa(enc_in_desc_sa),
+      .enc_in_desc_len(enc_in_desc_len),
+      .enc_in_desc_tos(enc_in_desc_tos),
+      .enc_in_desc_df(enc_in_desc_df),
+      .enc_in_desc_options(enc_in_desc_options),
+      .enc_in_desc_malformed(enc_in_desc_malformed),
+      .enc_in_desc_oversize(enc_in_desc_oversize),
+      .enc_setup_desc_pop(enc_setup_desc_pop),
+      .enc_in_end_valid(enc_in_end_valid),
+      .enc_in_end_len(enc_in_end_len),
+      .enc_in_end_last(enc_in_end_last),
+      .enc_in_end_short(enc_in_end_short),
+      .enc_read_release(enc_read_release),
+      .enc_in_open_beats(enc_in_open_beats),
+      .enc_in_slots_used(enc_in_slots_used)
+  );
+
+  // SA fetch, fate, job and outer header
+  al_enc_setup u_setup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enc_in_desc_valid(enc_in_desc_valid),
+      .enc_in_desc_sa(enc_in_desc_sa),
+      .enc_in_desc_len(enc_in_desc_len),
+      .enc_in_desc_tos(enc_in_desc_tos),
+      .enc_in_desc_df(enc_in_desc_df),
+      .enc_in_desc_options(enc_in_desc_options),
+      .enc_in_desc_malformed(enc_in_desc_malformed),
+      .enc_in_desc_oversize(enc_in_desc_oversize),
+      .enc_setup_desc_pop(enc_setup_desc_pop),
+      .enc_ofetch_valid(enc_ofetch_valid),
+      .enc_ofetch_index(enc_ofetch_index),
+      .enc_ofetch_count(enc_ofetch_count),
+      .sad_ofetch_ready(sad_ofetch_ready),
+      .sad_orsp_valid(sad_orsp_valid),
+      .sad_orsp_status(sad_orsp_status),
+      .sad_orsp_key(sad_orsp_key),
+      .sad_orsp_h(sad_orsp_h),
+      .sad_orsp_salt(sad_orsp_salt),
+      .sad_orsp_spi(sad_orsp_spi),
+      .sad_orsp_src(sad_orsp_src),
+      .sad_orsp_dst(sad_orsp_dst),
+      .sad_orsp_mode(sad_orsp_mode),
+      .sad_orsp_seq(sad_orsp_seq),
+      .sad_orsp_ident(sad_orsp_ident),
+      .enc_job_valid(enc_job_valid),
+      .enc_job_key(enc_job_key),
+      .enc_job_aes256(enc_job_aes256),
+      .enc_job_h(enc_job_h),
+      .enc_job_salt(enc_job_salt),
+      .enc_job_iv(enc_job_iv),
+      .enc_job_spi(enc_job_spi),
+      .enc_job_seq(enc_job_seq),
+      .enc_job_esn(enc_job_esn),
+      .enc_job_text_len(enc_job_text_len),
+      .gcm_ojob_ready(gcm_ojob_ready),
+      .enc_hdr_valid(enc_hdr_valid),
+      .enc_hdr_data(enc_hdr_data),
+      .enc_hdr_mtu(enc_hdr_mtu),
+      .enc_hdr_count(enc_hdr_count),
+      .frg_hdr_ready(frg_hdr_ready),
+      .enc_setup_rplan_valid(enc_setup_rplan_valid),
+      .enc_setup_rplan_drop(enc_setup_rplan_drop),
+      .enc_setup_rplan_drop_id(enc_setup_rplan_drop_id),
+      .enc_setup_rplan_exc(enc_setup_rplan_exc),
+      .enc_setup_rplan_sa(enc_setup_rplan_sa),
+      .enc_setup_rplan_spi(enc_setup_rplan_spi),
+      .enc_setup_rplan_len(enc_setup_rplan_len),
+      .enc_setup_rplan_beats(enc_setup_rplan_beats),
+      .enc_read_rplan_pop(enc_read_rplan_pop),
+      .enc_setup_eplan_valid(enc_setup_eplan_valid),
+      .enc_setup_eplan_spi(enc_setup_eplan_spi),
+      .enc_setup_eplan_seq(enc_setup_eplan_seq),
+      .enc_setup_eplan_len(enc_setup_eplan_len),
+      .enc_setup_eplan_pad(enc_setup_eplan_pad),
+      .enc_setup_eplan_last_beat(enc_setup_eplan_last_beat),
+      .enc_setup_eplan_half(enc_setup_eplan_half),
+      .enc_emit_eplan_pop(enc_emit_eplan_pop),
+      .enc_stat_note_valid(enc_stat_note_valid),
+      .enc_stat_note_id(enc_stat_note_id)
+  );
+
+  // FIFO reader, drops and exception reports
+  al_enc_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enc_setup_rplan_valid(enc_setup_rplan_valid),
+      .enc_setup_rplan_drop(enc_setup_rplan_drop),
+      .enc_setup_rplan_drop_id(enc_setup_rplan_drop_id),
+      .enc_setup_rplan_exc(enc_setup_rplan_exc),
+      .enc_setup_rplan_sa(enc_setup_rplan_sa),
+      .enc_setup_rplan_spi(enc_setup_rplan_spi),
+      .enc_setup_rplan_len(enc_setup_rplan_len),
+      .enc_setup_rplan_beats(enc_setup_rplan_beats),
+      .enc_read_rplan_pop(enc_read_rplan_pop),
+      .enc_in_data_valid(enc_in_data_valid),
+      .enc_in_data(enc_in_data),
+      .enc_read_data_ready(enc_read_data_ready),
+      .enc_in_open_beats(enc_in_open_beats),
+      .enc_in_end_valid(enc_in_end_valid),
+      .enc_in_end_len(enc_in_end_len),
+      .enc_in_end_last(enc_in_end_last),
+      .enc_in_end_short(enc_in_end_short),
+      .enc_read_release(enc_read_release),
+      .enc_read_inner_valid(enc_read_inner_valid),
+      .enc_read_inner_data(enc_read_inner_data),
+      .enc_read_inner_short(enc_read_inner_short),
+      .enc_emit_inner_pop(enc_emit_inner_pop),
+      .enc_read_len_valid(enc_read_len_valid),
+      .enc_read_len(enc_read_len),
+      .enc_emit_len_pop(enc_emit_len_pop),
+      .enc_stat_drop_valid(enc_stat_drop_valid),
+      .enc_stat_drop_id(enc_stat_drop_id),
+      .enc_stat_drop_bytes(enc_stat_drop_bytes),
+      .enc_exc_valid(enc_exc_valid),
+      .enc_exc_data(enc_exc_data),
+      .enc_exc_keep(enc_exc_keep),
+      .enc_exc_last(enc_exc_last)
+  );
+
+  // ESP stream
+  al_enc_emit u_emit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enc_setup_eplan_valid(enc_setup_eplan_valid),
+      .enc_setup_eplan_spi(enc_setup_eplan_spi),
+      .enc_setup_eplan_seq(enc_setup_eplan_seq),
+      .enc_setup_eplan_len(enc_setup_eplan_len),
+      .enc_setup_eplan_pad(enc_setup_eplan_pad),
+      .enc_setup_eplan_last_beat(enc_setup_eplan_last_beat),
+      .enc_setup_eplan_half(enc_setup_eplan_half),
+      .enc_emit_eplan_pop(enc_emit_eplan_pop),
+      .enc_read_inner_valid(enc_read_inner_valid),
+      .enc_read_inner_data(enc_read_inner_data),
+      .enc_read_inner_short(enc_read_inner_short),
+      .enc_emit_inner_pop(enc_emit_inner_pop),
+      .enc_read_len_valid(enc_read_len_valid),
+      .enc_read_len(enc_read_len),
+      .enc_emit_len_pop(enc_emit_len_pop),
+      .enc_esp_tdata(enc_esp_tdata),
+      .enc_esp_tkeep(enc_esp_tkeep),
+      .enc_esp_tlast(enc_esp_tlast),
+      .enc_esp_tvalid(enc_esp_tvalid),
+      .enc_esp_tuser(enc_esp_tuser),
+      .gcm_oin_tready(gcm_oin_tready)
+  );
+
+endmodule
