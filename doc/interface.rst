@@ -265,9 +265,9 @@ found them:
 7   DEC_DUMMY               the next header is 59, a dummy packet
 8   DEC_NEXT_HEADER         the next header is neither 4 nor 59
 9   DEC_INNER               the inner header is not version 4 with IHL 5 or more
-                            and a correct checksum, or the inner total length
-                            differs from the encrypted region less the pad length
-                            less 2
+                            and a correct checksum, the inner total length is
+                            below IHL * 4, or it differs from the encrypted
+                            region less the pad length less 2
 10  DEC_STALE               the SA was deleted or installed again after the
                             packet's lookup
 11  DEC_REPLAY_COMMIT       the final replay check at acceptance fails
@@ -479,7 +479,7 @@ n  Counter                  Counts
 12 OUT_OPTIONS_POST         packets with inner options post-fragmented
 16 IN_RX_PKTS               black packets accepted
 17 IN_RX_BYTES              their ingress bytes
-18 IN_TX_PKTS               inner packets delivered on red out
+18 IN_TX_PKTS               inner packets accepted for red out
 19 IN_TX_BYTES              ingress bytes of the delivered packets
 20 RAS_DROP_BYTES           ingress bytes of packets counted in 22 to 33
 21 DEC_DROP_BYTES           ingress bytes of packets counted in 34 to 44
@@ -542,7 +542,8 @@ and DEC_NO_SA. For outbound reports the snapshot is the inner packet, and
 for inbound reports the outer packet. Outbound reports carry the SA's SPI
 and sequence 0. A DEC_NO_SA report carries SA 0, the SPI and the 32-bit
 sequence number from the packet, and a RAS_NOT_ESP report carries zeros in
-all three.
+all three. A packet that is counted under another reason sends no report, so
+a short stream with an unknown SPI counts as DEC_SHORT without a report.
 
 Interrupt
 ---------

@@ -22,7 +22,8 @@ Requests and responses
    A request is a valid and ready handshake. Its response is a one-cycle
    ``*_valid`` pulse with its fields. A requester keeps at most one request
    outstanding on a port and always accepts the response, so responses have
-   no ready.
+   no ready. A response comes at the earliest in the cycle after the
+   request handshake.
 
 Byte order of numeric fields
    Job, fetch, lookup and command fields are numbers whose most significant

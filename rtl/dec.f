@@ -1,0 +1,8 @@
+rtl/common/al_fifo.v
+rtl/common/al_ram_1p.v
+rtl/common/al_sram_1p_macro.v
+rtl/dec/al_dec_parse.v
+rtl/dec/al_dec_feed.v
+rtl/dec/al_dec_check.v
+rtl/dec/al_dec_commit_fifo.v
+rtl/dec/al_dec.v
