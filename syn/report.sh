@@ -3,7 +3,7 @@
 set -eu
 dir=$1
 cells=$(awk '/cells$/ {n=$1} END {print n}' "$dir/cells.rpt")
-macros=$(grep -c 'RM_IHPSG13_' "$dir/al_top.v" || true)
+macros=$(grep -c 'RM_IHPSG13_' "$dir/netlist.v" || true)
 area=$(awk '/Chip area for module/ {print $NF}' "$dir/cells.rpt")
 for figure in "$cells" "$area"; do
   [ -n "$figure" ] || { echo "synth report: missing figure"; exit 1; }

@@ -11,8 +11,12 @@ foreach lib [glob $pdk/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
 foreach lib [glob $pdk/sg13g2_sram/lib/RM_IHPSG13_*_fast_1p32V_m55C.lib] {
   read_liberty -corner fast $lib
 }
-read_verilog $out/al_top.v
-link_design al_top
+set top al_top
+if {[info exists ::env(SYN_TOP)]} {
+  set top $::env(SYN_TOP)
+}
+read_verilog $out/netlist.v
+link_design $top
 read_sdc syn/al_top.sdc
 
 report_checks -path_delay max -scenes slow -group_path_count 5 -format full > $out/setup_slow.rpt

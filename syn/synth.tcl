@@ -2,14 +2,20 @@
 set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set out $::env(SYN_OUT)
 set stdlib $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+set top al_top
+set files rtl/all.f
+if {[info exists ::env(SYN_TOP)]} {
+  set top $::env(SYN_TOP)
+  set files $::env(SYN_FILES)
+}
 
 yosys read_liberty -lib $stdlib
 foreach lib [glob $pdk/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
   yosys read_liberty -lib $lib
 }
-yosys read_slang -DSYNTHESIS -Irtl/include -f rtl/all.f --top al_top
-yosys hierarchy -check -top al_top
-yosys synth -top al_top -flatten -run begin:fine
+yosys read_slang -DSYNTHESIS -Irtl/include -f $files --top $top
+yosys hierarchy -check -top $top
+yosys synth -top $top -flatten -run begin:fine
 yosys memory_map
 yosys opt -full
 yosys techmap
@@ -23,4 +29,4 @@ yosys setundef -zero
 yosys splitnets -ports
 yosys opt_clean -purge
 yosys tee -o $out/cells.rpt stat -liberty $stdlib
-yosys write_verilog -noattr -noexpr -nohex -nodec $out/al_top.v
+yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v

@@ -1,18 +1,18 @@
 # Reference model and its self-test, included from the top Makefile or run
 # alone with make -f dv/model/model.mk model-selftest
 
-MODEL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-MODEL_BUILD := $(abspath $(MODEL_DIR)/../../build/model)
-MODEL_SRCS := $(MODEL_DIR)/al_model.cpp $(MODEL_DIR)/al_crypto.cpp
-MODEL_HDRS := $(MODEL_DIR)/al_model.h $(MODEL_DIR)/al_crypto.h
-MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -I$(MODEL_DIR)
-MODEL_LIBS := -lcrypto
+REF_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+REF_BUILD := $(abspath $(REF_DIR)/../../build/refmodel)
+REF_SRCS := $(REF_DIR)/al_model.cpp $(REF_DIR)/al_crypto.cpp
+REF_HDRS := $(REF_DIR)/al_model.h $(REF_DIR)/al_crypto.h
+REF_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -I$(REF_DIR)
+REF_LIBS := -lcrypto
 
 .PHONY: model-selftest
 
-model-selftest: $(MODEL_BUILD)/selftest
-	$(MODEL_BUILD)/selftest
+model-selftest: $(REF_BUILD)/selftest
+	$(REF_BUILD)/selftest
 
-$(MODEL_BUILD)/selftest: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/selftest.cpp
-	mkdir -p $(MODEL_BUILD)
-	$(CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/selftest.cpp $(MODEL_LIBS)
+$(REF_BUILD)/selftest: $(REF_SRCS) $(REF_HDRS) $(REF_DIR)/selftest.cpp
+	mkdir -p $(REF_BUILD)
+	$(CXX) $(REF_CXXFLAGS) -o $@ $(REF_SRCS) $(REF_DIR)/selftest.cpp $(REF_LIBS)

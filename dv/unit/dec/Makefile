@@ -12,7 +12,9 @@ VFLAGS := --cc --exe --build -j 4 --assert -Wno-fatal \
           -I$(ROOT)/rtl/include --top-module al_dec \
           -Mdir $(BUILD) -o Val_dec -LDFLAGS -lcrypto
 
-.PHONY: build run
+.PHONY: build run test
+
+test: run
 
 build: $(BUILD)/Val_dec
 
