@@ -293,7 +293,8 @@ made again, together with the update, when the packet has passed every other
 check. The window moves only for packets that pass the ICV check, and no
 sequence number is ever accepted twice. With ESN on, the high 32 bits of the
 sequence number are inferred from the top as in RFC 4303, Appendix A, and
-are confirmed by the ICV.
+are confirmed by the ICV. A number whose inferred high word would fall below
+0 or above 2^32 - 1 fails the replay check.
 
 Reassembly
 ~~~~~~~~~~

@@ -285,15 +285,20 @@ void replay_commit(InboundSa& sa, uint64_t seq) {
 
 // RFC 4303 Appendix A. The high word wraps modulo 2^32 near zero, and the
 // ICV then rejects the packet.
-uint64_t infer_esn(uint64_t top, uint32_t seq_low) {
+// A high word that would fall below 0 or pass 2^32 - 1 fails the pre-check
+uint64_t infer_esn(uint64_t top, uint32_t seq_low, bool* in_range) {
   const uint32_t top_low = uint32_t(top);
   const uint32_t top_high = uint32_t(top >> 32);
   const uint32_t bottom = top_low - uint32_t(kWindow - 1);
   uint32_t high;
-  if (top_low >= uint32_t(kWindow - 1))
+  *in_range = true;
+  if (top_low >= uint32_t(kWindow - 1)) {
     high = seq_low >= bottom ? top_high : top_high + 1;
-  else
+    if (seq_low < bottom && top_high == 0xffffffffu) *in_range = false;
+  } else {
     high = seq_low >= bottom ? top_high - 1 : top_high;
+    if (seq_low >= bottom && top_high == 0) *in_range = false;
+  }
   return uint64_t(high) << 32 | seq_low;
 }
 
@@ -671,8 +676,9 @@ InboundResult Model::Impl::esp_packet(const uint8_t* packet, size_t total_length
   }
   InboundSa& sa = inbound[size_t(index)];
   const Mode mode = decode_mode(sa.config.mode);
-  const uint64_t seq = mode.esn ? infer_esn(sa.top, seq_low) : seq_low;
-  const bool fresh = replay_fresh(sa, seq);
+  bool in_range = true;
+  const uint64_t seq = mode.esn ? infer_esn(sa.top, seq_low, &in_range) : seq_low;
+  const bool fresh = in_range && replay_fresh(sa, seq);
 
   // Decrypt and later checks
   const size_t text = esp_length - kEspHeaderBytes - kIcvBytes;

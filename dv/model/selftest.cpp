@@ -557,12 +557,12 @@ void test_esn_boundary() {
   Bytes packet = Model::peer_encapsulate(sa, inner, 0x300000000ull + 6, 0, 0, false);
   EXPECT(m.black_in(packet).drop_stat == kDecIcv);
 
-  // Below the first window of the space the high word wraps and the ICV refuses it
+  // Below the first window of the space the high word would be negative, so the pre-check refuses it
   Model low;
   const SaConfig young = make_sa(0x5252, false, true, false, 0, 1500, 5);
   low.command(kCmdInstall, true, 2, young);
   EXPECT(low.black_in(Model::peer_encapsulate(young, inner, 0xfffffff0ull, 0, 0, false))
-             .drop_stat == kDecIcv);
+             .drop_stat == kDecReplay);
   EXPECT(low.black_in(Model::peer_encapsulate(young, inner, 3, 0, 0, false)).delivered.size() == 1);
 }
 

@@ -1,0 +1,21 @@
+# Unit test of al_sad on Verilator
+ROOT ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/sad
+SEED ?= 7
+CYCLES ?= 200000
+
+VERILATOR_FLAGS = --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
+	-I$(ROOT)/rtl/include --top-module al_sad --prefix Val_sad \
+	-CFLAGS "-O2 -std=c++17" -Mdir $(BUILD)
+
+.PHONY: test build clean
+
+test: build
+	$(BUILD)/Val_sad --seed=$(SEED) --cycles=$(CYCLES)
+
+build:
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -f rtl/sad.f dv/checkers/al_sad_chk.sv \
+		$(CURDIR)/tb_sad.cpp
+
+clean:
+	rm -rf $(BUILD)

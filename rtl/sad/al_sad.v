@@ -1,0 +1,396 @@
+// SA store for 256 outbound and 256 inbound security associations
+module al_sad (
+    clk,
+    rst_n,
+    sad_init_done,
+    sad_expired,
+    enc_ofetch_valid,
+    enc_ofetch_index,
+    enc_ofetch_count,
+    sad_ofetch_ready,
+    sad_orsp_valid,
+    sad_orsp_status,
+    sad_orsp_key,
+    sad_orsp_h,
+    sad_orsp_salt,
+    sad_orsp_spi,
+    sad_orsp_src,
+    sad_orsp_dst,
+    sad_orsp_mode,
+    sad_orsp_seq,
+    sad_orsp_ident,
+    sad_h_valid,
+    sad_h_key,
+    sad_h_aes256,
+    gcm_h_ready,
+    gcm_h_done,
+    gcm_h_value,
+    dec_lkp_valid,
+    dec_lkp_spi,
+    dec_lkp_seq,
+    sad_lkp_ready,
+    sad_lrsp_valid,
+    sad_lrsp_hit,
+    sad_lrsp_index,
+    sad_lrsp_gen,
+    sad_lrsp_key,
+    sad_lrsp_aes256,
+    sad_lrsp_h,
+    sad_lrsp_salt,
+    sad_lrsp_esn,
+    sad_lrsp_seq,
+    sad_lrsp_replay_ok,
+    dec_cmt_valid,
+    dec_cmt_index,
+    dec_cmt_seq,
+    dec_cmt_gen,
+    sad_cmt_ready,
+    sad_crsp_valid,
+    sad_crsp_status,
+    csr_cmd_valid,
+    csr_cmd_op,
+    csr_cmd_dir,
+    csr_cmd_index,
+    csr_cmd_key,
+    csr_cmd_salt,
+    csr_cmd_spi,
+    csr_cmd_src,
+    csr_cmd_dst,
+    csr_cmd_mode,
+    csr_cmd_seq,
+    sad_cmd_done,
+    sad_cmd_status
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared constants, only a few are used here
+  `include "al_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  output wire sad_init_done;
+  output wire sad_expired;
+  input wire enc_ofetch_valid;
+  input wire [AL_SA_W-1:0] enc_ofetch_index;
+  input wire [AL_RESERVE_W-1:0] enc_ofetch_count;
+  output wire sad_ofetch_ready;
+  output wire sad_orsp_valid;
+  output wire [AL_OFST_W-1:0] sad_orsp_status;
+  output wire [AL_KEY_W-1:0] sad_orsp_key;
+  output wire [AL_BLOCK_W-1:0] sad_orsp_h;
+  output wire [32-1:0] sad_orsp_salt;
+  output wire [32-1:0] sad_orsp_spi;
+  output wire [32-1:0] sad_orsp_src;
+  output wire [32-1:0] sad_orsp_dst;
+  output wire [AL_MODE_W-1:0] sad_orsp_mode;
+  output wire [AL_SEQ_W-1:0] sad_orsp_seq;
+  output wire [AL_IDENT_W-1:0] sad_orsp_ident;
+  output wire sad_h_valid;
+  output wire [AL_KEY_W-1:0] sad_h_key;
+  output wire sad_h_aes256;
+  input wire gcm_h_ready;
+  input wire gcm_h_done;
+  input wire [AL_BLOCK_W-1:0] gcm_h_value;
+  input wire dec_lkp_valid;
+  input wire [32-1:0] dec_lkp_spi;
+  input wire [32-1:0] dec_lkp_seq;
+  output wire sad_lkp_ready;
+  output wire sad_lrsp_valid;
+  output wire sad_lrsp_hit;
+  output wire [AL_SA_W-1:0] sad_lrsp_index;
+  output wire [AL_GEN_W-1:0] sad_lrsp_gen;
+  output wire [AL_KEY_W-1:0] sad_lrsp_key;
+  output wire sad_lrsp_aes256;
+  output wire [AL_BLOCK_W-1:0] sad_lrsp_h;
+  output wire [32-1:0] sad_lrsp_salt;
+  output wire sad_lrsp_esn;
+  output wire [AL_SEQ_W-1:0] sad_lrsp_seq;
+  output wire sad_lrsp_replay_ok;
+  input wire dec_cmt_valid;
+  input wire [AL_SA_W-1:0] dec_cmt_index;
+  input wire [AL_SEQ_W-1:0] dec_cmt_seq;
+  input wire [AL_GEN_W-1:0] dec_cmt_gen;
+  output wire sad_cmt_ready;
+  output wire sad_crsp_valid;
+  output wire [AL_CMTST_W-1:0] sad_crsp_status;
+  input wire csr_cmd_valid;
+  input wire [AL_CMD_OP_W-1:0] csr_cmd_op;
+  input wire csr_cmd_dir;
+  input wire [AL_SA_W-1:0] csr_cmd_index;
+  input wire [AL_KEY_W-1:0] csr_cmd_key;
+  input wire [32-1:0] csr_cmd_salt;
+  input wire [32-1:0] csr_cmd_spi;
+  input wire [32-1:0] csr_cmd_src;
+  input wire [32-1:0] csr_cmd_dst;
+  input wire [AL_MODE_W-1:0] csr_cmd_mode;
+  input wire [AL_SEQ_W-1:0] csr_cmd_seq;
+  output wire sad_cmd_done;
+  output wire [AL_CMDST_W-1:0] sad_cmd_status;
+
+  localparam FIELD_W = 32;
+  localparam WORD_W = 64;
+  localparam WORD_SEL_W = 3;
+  localparam MODE_ROW_W = 48;
+  localparam MODE_USED_W = AL_MODE_W + AL_GEN_W;
+  localparam BUCKET_AW = 8;
+  localparam WAY_SEL_W = 2;
+  localparam COUNT_W = 3;
+  localparam SPI_OP_W = 2;
+
+  wire out_hold;
+  wire in_hold;
+  wire out_busy;
+  wire in_lookup_busy;
+  wire replay_busy;
+  wire in_busy;
+  wire [AL_NUM_SA-1:0] out_valid_bits;
+  wire [AL_NUM_SA-1:0] in_valid_bits;
+
+  wire [AL_SA_W-1:0] mnt_row;
+  wire [WORD_SEL_W-1:0] mnt_word;
+  wire mnt_we;
+  wire mnt_orec_cs;
+  wire mnt_omode_cs;
+  wire mnt_seq_cs;
+  wire mnt_ident_cs;
+  wire mnt_oclear;
+  wire mnt_irec_cs;
+  wire mnt_imode_cs;
+  wire mnt_top_cs;
+  wire mnt_window_cs;
+  wire [WORD_W-1:0] mnt_rec_wdata;
+  wire [MODE_ROW_W-1:0] mnt_mode_wdata;
+  wire [AL_SEQ_W-1:0] mnt_seq_wdata;
+  wire [AL_REPLAY_WIN-1:0] mnt_window_wdata;
+  wire mnt_spi_cs;
+  wire [SPI_OP_W-1:0] mnt_spi_op;
+  wire [BUCKET_AW-1:0] mnt_spi_addr;
+  wire [WAY_SEL_W-1:0] mnt_spi_way;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Mode rows have eight spare bits, and commands read back only the SPI
+  wire [MODE_ROW_W-1:0] out_mode_rdata;
+  wire [MODE_ROW_W-1:0] in_mode_rdata;
+  wire [WORD_W-1:0] in_rec_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [COUNT_W-1:0] spi_sum_count;
+  wire spi_sum_dup;
+  wire spi_sum_self;
+  wire [WAY_SEL_W-1:0] spi_sum_self_way;
+
+  wire spi_lkp_start;
+  wire [FIELD_W-1:0] spi_lkp_spi;
+  wire spi_res_valid;
+  wire spi_res_hit;
+  wire [AL_SA_W-1:0] spi_res_index;
+
+  wire chk_valid;
+  wire [AL_SA_W-1:0] chk_index;
+  wire [FIELD_W-1:0] chk_seq_low;
+  wire chk_grant;
+  wire chk_done;
+  wire [AL_GEN_W-1:0] chk_gen;
+  wire chk_aes256;
+  wire chk_esn;
+  wire [AL_SEQ_W-1:0] chk_seq;
+  wire chk_ok;
+
+  assign in_busy = in_lookup_busy || replay_busy;
+
+  // Commands and initialization
+  al_sad_cmd u_cmd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cmd_valid   (csr_cmd_valid),
+      .csr_cmd_op      (csr_cmd_op),
+      .csr_cmd_dir     (csr_cmd_dir),
+      .csr_cmd_index   (csr_cmd_index),
+      .csr_cmd_key     (csr_cmd_key),
+      .csr_cmd_salt    (csr_cmd_salt),
+      .csr_cmd_spi     (csr_cmd_spi),
+      .csr_cmd_src     (csr_cmd_src),
+      .csr_cmd_dst     (csr_cmd_dst),
+      .csr_cmd_mode    (csr_cmd_mode),
+      .csr_cmd_seq     (csr_cmd_seq),
+      .sad_cmd_done    (sad_cmd_done),
+      .sad_cmd_status  (sad_cmd_status),
+      .sad_init_done   (sad_init_done),
+      .sad_h_valid     (sad_h_valid),
+      .sad_h_key       (sad_h_key),
+      .sad_h_aes256    (sad_h_aes256),
+      .gcm_h_ready     (gcm_h_ready),
+      .gcm_h_done      (gcm_h_done),
+      .gcm_h_value     (gcm_h_value),
+      .out_hold        (out_hold),
+      .in_hold         (in_hold),
+      .out_busy        (out_busy),
+      .in_busy         (in_busy),
+      .out_valid_bits  (out_valid_bits),
+      .in_valid_bits   (in_valid_bits),
+      .mnt_row         (mnt_row),
+      .mnt_word        (mnt_word),
+      .mnt_we          (mnt_we),
+      .mnt_orec_cs     (mnt_orec_cs),
+      .mnt_omode_cs    (mnt_omode_cs),
+      .mnt_seq_cs      (mnt_seq_cs),
+      .mnt_ident_cs    (mnt_ident_cs),
+      .mnt_oclear      (mnt_oclear),
+      .mnt_irec_cs     (mnt_irec_cs),
+      .mnt_imode_cs    (mnt_imode_cs),
+      .mnt_top_cs      (mnt_top_cs),
+      .mnt_window_cs   (mnt_window_cs),
+      .mnt_rec_wdata   (mnt_rec_wdata),
+      .mnt_mode_wdata  (mnt_mode_wdata),
+      .mnt_seq_wdata   (mnt_seq_wdata),
+      .mnt_window_wdata(mnt_window_wdata),
+      .mnt_spi_cs      (mnt_spi_cs),
+      .mnt_spi_op      (mnt_spi_op),
+      .mnt_spi_addr    (mnt_spi_addr),
+      .mnt_spi_way     (mnt_spi_way),
+      .out_mode_rdata  (out_mode_rdata[MODE_USED_W-1:0]),
+      .in_mode_rdata   (in_mode_rdata[MODE_USED_W-1:0]),
+      .in_rec_spi      (in_rec_rdata[FIELD_W-1:0]),
+      .spi_sum_count   (spi_sum_count),
+      .spi_sum_dup     (spi_sum_dup),
+      .spi_sum_self    (spi_sum_self),
+      .spi_sum_self_way(spi_sum_self_way)
+  );
+
+  // Outbound fetch
+  al_sad_out u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enc_ofetch_valid(enc_ofetch_valid),
+      .enc_ofetch_index(enc_ofetch_index),
+      .enc_ofetch_count(enc_ofetch_count),
+      .sad_ofetch_ready(sad_ofetch_ready),
+      .sad_orsp_valid  (sad_orsp_valid),
+      .sad_orsp_status (sad_orsp_status),
+      .sad_orsp_key    (sad_orsp_key),
+      .sad_orsp_h      (sad_orsp_h),
+      .sad_orsp_salt   (sad_orsp_salt),
+      .sad_orsp_spi    (sad_orsp_spi),
+      .sad_orsp_src    (sad_orsp_src),
+      .sad_orsp_dst    (sad_orsp_dst),
+      .sad_orsp_mode   (sad_orsp_mode),
+      .sad_orsp_seq    (sad_orsp_seq),
+      .sad_orsp_ident  (sad_orsp_ident),
+      .sad_expired     (sad_expired),
+      .out_hold        (out_hold),
+      .out_busy        (out_busy),
+      .out_valid_bits  (out_valid_bits),
+      .mnt_row         (mnt_row),
+      .mnt_word        (mnt_word),
+      .mnt_we          (mnt_we),
+      .mnt_rec_cs      (mnt_orec_cs),
+      .mnt_mode_cs     (mnt_omode_cs),
+      .mnt_seq_cs      (mnt_seq_cs),
+      .mnt_ident_cs    (mnt_ident_cs),
+      .mnt_clear       (mnt_oclear),
+      .mnt_rec_wdata   (mnt_rec_wdata),
+      .mnt_mode_wdata  (mnt_mode_wdata),
+      .mnt_seq_wdata   (mnt_seq_wdata),
+      .out_mode_rdata  (out_mode_rdata)
+  );
+
+  // Inbound lookup
+  al_sad_in u_in (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dec_lkp_valid     (dec_lkp_valid),
+      .dec_lkp_spi       (dec_lkp_spi),
+      .dec_lkp_seq       (dec_lkp_seq),
+      .sad_lkp_ready     (sad_lkp_ready),
+      .sad_lrsp_valid    (sad_lrsp_valid),
+      .sad_lrsp_hit      (sad_lrsp_hit),
+      .sad_lrsp_index    (sad_lrsp_index),
+      .sad_lrsp_gen      (sad_lrsp_gen),
+      .sad_lrsp_key      (sad_lrsp_key),
+      .sad_lrsp_aes256   (sad_lrsp_aes256),
+      .sad_lrsp_h        (sad_lrsp_h),
+      .sad_lrsp_salt     (sad_lrsp_salt),
+      .sad_lrsp_esn      (sad_lrsp_esn),
+      .sad_lrsp_seq      (sad_lrsp_seq),
+      .sad_lrsp_replay_ok(sad_lrsp_replay_ok),
+      .in_hold           (in_hold),
+      .in_lookup_busy    (in_lookup_busy),
+      .spi_lkp_start     (spi_lkp_start),
+      .spi_lkp_spi       (spi_lkp_spi),
+      .spi_res_valid     (spi_res_valid),
+      .spi_res_hit       (spi_res_hit),
+      .spi_res_index     (spi_res_index),
+      .chk_valid         (chk_valid),
+      .chk_index         (chk_index),
+      .chk_seq_low       (chk_seq_low),
+      .chk_grant         (chk_grant),
+      .chk_done          (chk_done),
+      .chk_gen           (chk_gen),
+      .chk_aes256        (chk_aes256),
+      .chk_esn           (chk_esn),
+      .chk_seq           (chk_seq),
+      .chk_ok            (chk_ok),
+      .mnt_row           (mnt_row),
+      .mnt_word          (mnt_word),
+      .mnt_we            (mnt_we),
+      .mnt_rec_cs        (mnt_irec_cs),
+      .mnt_rec_wdata     (mnt_rec_wdata),
+      .in_rec_rdata      (in_rec_rdata)
+  );
+
+  // SPI table
+  al_sad_spi u_spi (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .spi_lkp_start   (spi_lkp_start),
+      .spi_lkp_spi     (spi_lkp_spi),
+      .spi_res_valid   (spi_res_valid),
+      .spi_res_hit     (spi_res_hit),
+      .spi_res_index   (spi_res_index),
+      .mnt_spi_cs      (mnt_spi_cs),
+      .mnt_spi_op      (mnt_spi_op),
+      .mnt_spi_addr    (mnt_spi_addr),
+      .mnt_spi_way     (mnt_spi_way),
+      .cmd_spi         (csr_cmd_spi),
+      .cmd_index       (csr_cmd_index),
+      .spi_sum_count   (spi_sum_count),
+      .spi_sum_dup     (spi_sum_dup),
+      .spi_sum_self    (spi_sum_self),
+      .spi_sum_self_way(spi_sum_self_way)
+  );
+
+  // Replay windows and commits
+  al_sad_replay u_replay (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dec_cmt_valid   (dec_cmt_valid),
+      .dec_cmt_index   (dec_cmt_index),
+      .dec_cmt_seq     (dec_cmt_seq),
+      .dec_cmt_gen     (dec_cmt_gen),
+      .sad_cmt_ready   (sad_cmt_ready),
+      .sad_crsp_valid  (sad_crsp_valid),
+      .sad_crsp_status (sad_crsp_status),
+      .in_hold         (in_hold),
+      .replay_busy     (replay_busy),
+      .in_valid_bits   (in_valid_bits),
+      .chk_valid       (chk_valid),
+      .chk_index       (chk_index),
+      .chk_seq_low     (chk_seq_low),
+      .chk_grant       (chk_grant),
+      .chk_done        (chk_done),
+      .chk_gen         (chk_gen),
+      .chk_aes256      (chk_aes256),
+      .chk_esn         (chk_esn),
+      .chk_seq         (chk_seq),
+      .chk_ok          (chk_ok),
+      .mnt_row         (mnt_row),
+      .mnt_we          (mnt_we),
+      .mnt_mode_cs     (mnt_imode_cs),
+      .mnt_top_cs      (mnt_top_cs),
+      .mnt_window_cs   (mnt_window_cs),
+      .mnt_mode_wdata  (mnt_mode_wdata),
+      .mnt_top_wdata   (mnt_seq_wdata),
+      .mnt_window_wdata(mnt_window_wdata),
+      .in_mode_rdata   (in_mode_rdata)
+  );
+
+endmodule
