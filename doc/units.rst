@@ -41,6 +41,9 @@ Statistics channels
    field is the packet's ingress length, so all byte counters are in
    ingress-port bytes. The counter that each channel feeds is fixed:
 
+   al_enc names counters 6 to 12, al_ras 22 to 33 and 47, and al_dec 34 to
+   44 in ``drop_id`` and ``note_id``.
+
    ============== ===================================================
    Channel        Counters
    ============== ===================================================
@@ -60,9 +63,13 @@ Exception channels
    A unit sends a report as beats on ``*_exc_valid`` with ``*_exc_last``
    on its final beat. There is no ready, because the exception path never
    stalls the data path. Beats may have gaps, and a unit has at most one
-   report in progress. The beat format is in :doc:`interface`. al_pwr_csr
-   stages one whole report per source and queues it only if the exception
-   FIFO has room for all of it, otherwise it drops and counts it.
+   report in progress. The beat format is in :doc:`interface`, and a report
+   has exactly 3 + ceil(snapshot bytes / 8) beats, because al_pwr_csr
+   rebuilds the framing from beat 0. al_pwr_csr stages one whole report per
+   source and queues it only if the exception FIFO has room for all of it,
+   otherwise it drops and counts it. A report that starts while the same
+   source's previous one is still staged (up to about 13 cycles after its
+   last beat) is lost and counted in EXC_LOST.
 
 Initialization
    ``csr_init_done`` is the AND of ``sad_init_done`` and ``ras_init_done``.

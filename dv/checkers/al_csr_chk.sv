@@ -1,0 +1,296 @@
+// Bound assertions for al_pwr_csr
+
+// The assertions sample the asynchronous reset in disable iff
+/* verilator lint_off SYNCASYNCNET */
+module al_csr_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic pready,
+    input logic m_exc_tvalid,
+    input logic m_exc_tready,
+    input logic [63:0] m_exc_tdata,
+    input logic [7:0] m_exc_tkeep,
+    input logic m_exc_tlast,
+    input logic csr_cmd_valid,
+    input logic [1:0] csr_cmd_op,
+    input logic csr_cmd_dir,
+    input logic [7:0] csr_cmd_index,
+    input logic [255:0] csr_cmd_key,
+    input logic [31:0] csr_cmd_spi,
+    input logic [31:0] csr_cmd_mode,
+    input logic [63:0] csr_cmd_seq,
+    input logic sad_cmd_done,
+    input logic enc_stat_drop_valid,
+    input logic [5:0] enc_stat_drop_id,
+    input logic enc_stat_note_valid,
+    input logic [5:0] enc_stat_note_id,
+    input logic ras_stat_drop_valid,
+    input logic [5:0] ras_stat_drop_id,
+    input logic ras_stat_note_valid,
+    input logic [5:0] ras_stat_note_id,
+    input logic dec_stat_drop_valid,
+    input logic [5:0] dec_stat_drop_id,
+    input logic [2:0] exc_valid,
+    input logic [2:0] exc_last,
+    input logic [23:0] exc_snap,
+    input logic fifo_push,
+    input logic fifo_push_ready,
+    input logic [9:0] fifo_level,
+    input logic [63:0] stat_count[48]
+);
+
+  localparam int NUM_STATS = 48;
+  localparam int SOURCES = 3;
+  localparam int MAX_BEATS = 11;
+  localparam int FIFO_DEPTH = 512;
+
+  // APB protocol
+  property p_access_after_setup;
+    @(posedge clk) disable iff (!rst_n) (psel && penable) |-> $past(
+        psel && !penable
+    );
+  endproperty
+  a_access_after_setup :
+  assert property (p_access_after_setup)
+  else $error("penable without a setup phase");
+
+  property p_penable_needs_psel;
+    @(posedge clk) disable iff (!rst_n) penable |-> psel;
+  endproperty
+  a_penable_needs_psel :
+  assert property (p_penable_needs_psel)
+  else $error("penable without psel");
+
+  property p_setup_held;
+    @(posedge clk) disable iff (!rst_n) (psel && !penable) |=> (psel && penable && $stable(
+        paddr
+    ) && $stable(
+        pwrite
+    ) && $stable(
+        pwdata
+    ));
+  endproperty
+  a_setup_held :
+  assert property (p_setup_held)
+  else $error("APB setup not followed by a stable access phase");
+
+  property p_ready;
+    @(posedge clk) disable iff (!rst_n) pready;
+  endproperty
+  a_ready :
+  assert property (p_ready)
+  else $error("pready low");
+
+  // One command outstanding, its payload steady until done
+  logic cmd_out_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_out_q <= 1'b0;
+    else if (csr_cmd_valid) cmd_out_q <= 1'b1;
+    else if (sad_cmd_done) cmd_out_q <= 1'b0;
+  end
+
+  property p_one_command;
+    @(posedge clk) disable iff (!rst_n) csr_cmd_valid |-> !cmd_out_q;
+  endproperty
+  a_one_command :
+  assert property (p_one_command)
+  else $error("command sent while one is outstanding");
+
+  property p_done_expected;
+    @(posedge clk) disable iff (!rst_n) sad_cmd_done |-> cmd_out_q;
+  endproperty
+  a_done_expected :
+  assert property (p_done_expected)
+  else $error("sad_cmd_done without a command");
+
+  property p_cmd_stable;
+    @(posedge clk) disable iff (!rst_n)
+    ((csr_cmd_valid || cmd_out_q) && !sad_cmd_done) |=> ($stable(
+        csr_cmd_op
+    ) && $stable(
+        csr_cmd_dir
+    ) && $stable(
+        csr_cmd_index
+    ) && $stable(
+        csr_cmd_key
+    ) && $stable(
+        csr_cmd_spi
+    ) && $stable(
+        csr_cmd_mode
+    ) && $stable(
+        csr_cmd_seq
+    ));
+  endproperty
+  a_cmd_stable :
+  assert property (p_cmd_stable)
+  else $error("command payload changed before sad_cmd_done");
+
+  // Exception output handshake
+  property p_exc_hold;
+    @(posedge clk) disable iff (!rst_n)
+    (m_exc_tvalid && !m_exc_tready) |=> (m_exc_tvalid && $stable(
+        m_exc_tdata
+    ) && $stable(
+        m_exc_tkeep
+    ) && $stable(
+        m_exc_tlast
+    ));
+  endproperty
+  a_exc_hold :
+  assert property (p_exc_hold)
+  else $error("m_exc beat changed before tready");
+
+  // Exception FIFO never overflows
+  property p_fifo_push_fits;
+    @(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_push_ready;
+  endproperty
+  a_fifo_push_fits :
+  assert property (p_fifo_push_fits)
+  else $error("exception FIFO overflow");
+
+  property p_fifo_level;
+    @(posedge clk) disable iff (!rst_n) fifo_level <= 10'(FIFO_DEPTH);
+  endproperty
+  a_fifo_level :
+  assert property (p_fifo_level)
+  else $error("exception FIFO level out of range");
+
+  // Each counter belongs to one unit
+  property p_enc_ids;
+    @(posedge clk) disable iff (!rst_n)
+    (enc_stat_drop_valid |-> (enc_stat_drop_id >= 6'd6 && enc_stat_drop_id <= 6'd12))
+    and (enc_stat_note_valid |-> (enc_stat_note_id >= 6'd6 && enc_stat_note_id <= 6'd12));
+  endproperty
+  a_enc_ids :
+  assert property (p_enc_ids)
+  else $error("al_enc names a counter it does not own");
+
+  property p_ras_ids;
+    @(posedge clk) disable iff (!rst_n)
+    (ras_stat_drop_valid |-> (ras_stat_drop_id >= 6'd22 && ras_stat_drop_id <= 6'd33))
+    and (ras_stat_note_valid |->
+        ((ras_stat_note_id >= 6'd22 && ras_stat_note_id <= 6'd33) || ras_stat_note_id == 6'd47));
+  endproperty
+  a_ras_ids :
+  assert property (p_ras_ids)
+  else $error("al_ras names a counter it does not own");
+
+  property p_dec_ids;
+    @(posedge clk) disable iff (!rst_n)
+    dec_stat_drop_valid |-> (dec_stat_drop_id >= 6'd34 && dec_stat_drop_id <= 6'd44);
+  endproperty
+  a_dec_ids :
+  assert property (p_dec_ids)
+  else $error("al_dec names a counter it does not own");
+
+  // Reports carry the beat count that their header announces
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source
+    logic [3:0] beats_q;
+    logic [3:0] expect_q;
+    logic [7:0] snap;
+    logic [3:0] expect_first;
+
+    assign snap = exc_snap[s*8+:8];
+    assign expect_first = 4'd3 + 4'((snap + 8'd7) >> 3);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beats_q  <= '0;
+        expect_q <= '0;
+      end else if (exc_valid[s]) begin
+        if (beats_q == 4'd0) expect_q <= expect_first;
+        beats_q <= exc_last[s] ? 4'd0 : beats_q + 4'd1;
+      end
+    end
+
+    property p_report_length;
+      @(posedge clk) disable iff (!rst_n)
+      (exc_valid[s] && exc_last[s]) |->
+          ((beats_q == 4'd0) ? (expect_first == 4'd1) : (beats_q + 4'd1 == expect_q));
+    endproperty
+    a_report_length :
+    assert property (p_report_length)
+    else $error("exception report length differs from its header");
+
+    property p_snap_range;
+      @(posedge clk) disable iff (!rst_n) (exc_valid[s] && beats_q == 4'd0) |-> (snap <= 8'd64);
+    endproperty
+    a_snap_range :
+    assert property (p_snap_range)
+    else $error("exception snapshot longer than 64 bytes");
+
+    property p_report_beats;
+      @(posedge clk) disable iff (!rst_n) exc_valid[s] |-> (beats_q < 4'(MAX_BEATS));
+    endproperty
+    a_report_beats :
+    assert property (p_report_beats)
+    else $error("exception report longer than 11 beats");
+  end
+
+  // Counters never decrease, against a copy of the last cycle's value
+  for (genvar n = 0; n < NUM_STATS; n++) begin : g_counter
+    logic [63:0] value;
+    logic [63:0] last_q;
+    assign value = stat_count[n];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) last_q <= '0;
+      else last_q <= value;
+    end
+
+    property p_monotonic;
+      @(posedge clk) disable iff (!rst_n) value >= last_q;
+    endproperty
+    a_monotonic :
+    assert property (p_monotonic)
+    else $error("counter %0d decreased", n);
+  end
+
+endmodule
+
+bind al_pwr_csr al_csr_chk u_csr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pready(pready),
+    .m_exc_tvalid(m_exc_tvalid),
+    .m_exc_tready(m_exc_tready),
+    .m_exc_tdata(m_exc_tdata),
+    .m_exc_tkeep(m_exc_tkeep),
+    .m_exc_tlast(m_exc_tlast),
+    .csr_cmd_valid(csr_cmd_valid),
+    .csr_cmd_op(csr_cmd_op),
+    .csr_cmd_dir(csr_cmd_dir),
+    .csr_cmd_index(csr_cmd_index),
+    .csr_cmd_key(csr_cmd_key),
+    .csr_cmd_spi(csr_cmd_spi),
+    .csr_cmd_mode(csr_cmd_mode),
+    .csr_cmd_seq(csr_cmd_seq),
+    .sad_cmd_done(sad_cmd_done),
+    .enc_stat_drop_valid(enc_stat_drop_valid),
+    .enc_stat_drop_id(enc_stat_drop_id),
+    .enc_stat_note_valid(enc_stat_note_valid),
+    .enc_stat_note_id(enc_stat_note_id),
+    .ras_stat_drop_valid(ras_stat_drop_valid),
+    .ras_stat_drop_id(ras_stat_drop_id),
+    .ras_stat_note_valid(ras_stat_note_valid),
+    .ras_stat_note_id(ras_stat_note_id),
+    .dec_stat_drop_valid(dec_stat_drop_valid),
+    .dec_stat_drop_id(dec_stat_drop_id),
+    .exc_valid({dec_exc_valid, ras_exc_valid, enc_exc_valid}),
+    .exc_last({dec_exc_last, ras_exc_last, enc_exc_last}),
+    .exc_snap({dec_exc_data[55:48], ras_exc_data[55:48], enc_exc_data[55:48]}),
+    .fifo_push(u_exc.mov_active_q),
+    .fifo_push_ready(u_exc.fifo_in_ready),
+    .fifo_level(u_exc.fifo_level),
+    .stat_count(u_stats.stat_count_q)
+);

@@ -1,0 +1,987 @@
+// al_pwr_csr unit testbench: APB registers, commands, interrupt, statistics, exception queue
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Val_csr.h"
+#include "al_regs.h"
+#include "verilated.h"
+
+namespace {
+
+// Register map, as in the interface specification
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegCtrl = 0x004;
+constexpr uint32_t kRegStatus = 0x008;
+constexpr uint32_t kRegIrqStatus = 0x00C;
+constexpr uint32_t kRegIrqMask = 0x010;
+constexpr uint32_t kRegRasTimeout = 0x014;
+constexpr uint32_t kRegRasPrescale = 0x018;
+constexpr uint32_t kRegKey0 = 0x040;
+constexpr uint32_t kRegSalt = 0x060;
+constexpr uint32_t kRegSpi = 0x064;
+constexpr uint32_t kRegTunSrc = 0x068;
+constexpr uint32_t kRegTunDst = 0x06C;
+constexpr uint32_t kRegMode = 0x070;
+constexpr uint32_t kRegSeqLo = 0x074;
+constexpr uint32_t kRegSeqHi = 0x078;
+constexpr uint32_t kRegCmd = 0x07C;
+constexpr uint32_t kRegCmdStatus = 0x080;
+constexpr uint32_t kRegStats = 0x400;
+constexpr uint32_t kIdValue = 0x414C0100;
+
+constexpr uint32_t kIrqCmdDone = 1u << 0;
+constexpr uint32_t kIrqExcQueued = 1u << 1;
+constexpr uint32_t kIrqExcLost = 1u << 2;
+constexpr uint32_t kIrqSaExpired = 1u << 3;
+
+constexpr int kNumStats = 48;
+constexpr int kExcReports = 45;
+constexpr int kExcLost = 46;
+constexpr int kMaxLen = 16383;
+
+enum CmdStatus : uint32_t { kOk = 0, kBusy = 1, kDupSpi = 2, kTableFull = 3, kNotValid = 4, kBadArg = 5 };
+
+// The software header must agree with the map above
+static_assert(AL_REG_IRQ_MASK == kRegIrqMask && AL_REG_SA_KEY(0) == kRegKey0 && AL_REG_SA_CMD == kRegCmd &&
+                  AL_REG_SA_CMD_STATUS == kRegCmdStatus && AL_REG_STAT_LO(0) == kRegStats &&
+                  AL_REG_SA_SEQ_HI == kRegSeqHi && AL_REG_RAS_PRESCALE == kRegRasPrescale,
+              "register offsets");
+static_assert(AL_ID_VALUE == kIdValue && AL_IRQ_SA_EXPIRED == kIrqSaExpired && AL_IRQ_EXC_LOST == kIrqExcLost &&
+                  AL_ST_EXC_REPORTS == unsigned(kExcReports) && AL_ST_EXC_LOST == unsigned(kExcLost) &&
+                  AL_NUM_STATS == unsigned(kNumStats) && AL_CMDST_BAD_ARG == kBadArg &&
+                  AL_SA_CMD(1, 1, 5) == 0x00050101u,
+              "register fields");
+
+bool counter_exists(int n) { return n < kNumStats && !(n >= 13 && n <= 15); }
+
+struct Report {
+  int source = 0;
+  std::vector<uint64_t> beats;
+  int snap = 0;
+};
+
+Report make_report(std::mt19937& rng, int source, uint32_t tag, int snap) {
+  Report r;
+  r.source = source;
+  r.snap = snap;
+  uint64_t head = uint64_t(rng() % 48) | (uint64_t(source != 0) << 8) | (uint64_t(rng() & 0xff) << 16) |
+                  (uint64_t(rng() & 0xffff) << 32) | (uint64_t(snap) << 48);
+  r.beats.push_back(head);
+  r.beats.push_back(uint64_t(tag) | (uint64_t(source) << 32));
+  r.beats.push_back((uint64_t(rng()) << 32) | rng());
+  for (int b = 0; b < (snap + 7) / 8; b++) r.beats.push_back((uint64_t(rng()) << 32) | rng());
+  return r;
+}
+
+uint8_t last_keep(int snap) { return (snap % 8 == 0) ? 0xff : uint8_t((1u << (snap % 8)) - 1); }
+
+class Env {
+ public:
+  explicit Env(uint32_t seed) : rng_(seed), top_(new Val_csr) {
+    clear_inputs();
+  }
+  ~Env() { top_->final(); }
+
+  Val_csr& top() { return *top_; }
+  std::mt19937& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+  int errors() const { return errors_; }
+  void begin_test() { errors_ = 0; }
+
+  void fail(const std::string& what) {
+    if (errors_ < 20) std::printf("  ERROR at cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    errors_++;
+  }
+
+  void expect(bool ok, const std::string& what) {
+    if (!ok) fail(what);
+  }
+
+  void clear_inputs() {
+    Val_csr& t = *top_;
+    t.clk = 0;
+    t.psel = 0;
+    t.penable = 0;
+    t.pwrite = 0;
+    t.paddr = 0;
+    t.pwdata = 0;
+    t.pstrb = 0xf;
+    t.m_exc_tready = 1;
+    t.sad_init_done = 0;
+    t.ras_init_done = 0;
+    t.sad_expired = 0;
+    t.gcm_lane_busy = 0;
+    t.sad_cmd_done = 0;
+    t.sad_cmd_status = 0;
+    clear_stats();
+    clear_exc();
+  }
+
+  void clear_stats() {
+    Val_csr& t = *top_;
+    t.enc_stat_rx_valid = 0;
+    t.enc_stat_drop_valid = 0;
+    t.enc_stat_note_valid = 0;
+    t.frg_stat_tx_valid = 0;
+    t.frg_stat_frame_valid = 0;
+    t.ras_stat_rx_valid = 0;
+    t.ras_stat_drop_valid = 0;
+    t.ras_stat_note_valid = 0;
+    t.dec_stat_tx_valid = 0;
+    t.dec_stat_drop_valid = 0;
+  }
+
+  void clear_exc() {
+    Val_csr& t = *top_;
+    t.enc_exc_valid = 0;
+    t.enc_exc_last = 0;
+    t.enc_exc_keep = 0;
+    t.enc_exc_data = 0;
+    t.ras_exc_valid = 0;
+    t.ras_exc_last = 0;
+    t.ras_exc_keep = 0;
+    t.ras_exc_data = 0;
+    t.dec_exc_valid = 0;
+    t.dec_exc_last = 0;
+    t.dec_exc_keep = 0;
+    t.dec_exc_data = 0;
+  }
+
+  void reset(bool init_done = true) {
+    Val_csr& t = *top_;
+    t.rst_n = 0;
+    t.clk = 0;
+    t.eval();
+    for (int i = 0; i < 4; i++) tick();
+    t.rst_n = 1;
+    t.eval();
+    ref_.fill(0);
+    sad_pending_ = -1;
+    prev_cmd_valid_ = false;
+    commands_seen = 0;
+    exc_sent = 0;
+    stats_on = false;
+    stats_rate = 0.5;
+    stats_max_bytes = false;
+    exc_valid_rate = 1.0;
+    exc_ready_rate = 1.0;
+    sad_delay_min = 2;
+    sad_delay_max = 12;
+    sad_status = kOk;
+    clear_inputs();
+    for (auto& q : exc_queue_) q.clear();
+    for (auto& p : exc_pos_) p = 0;
+    for (auto& g : exc_gap_) g = 0;
+    out_beats_.clear();
+    received_.clear();
+    if (init_done) set_init(true);
+  }
+
+  void set_init(bool done) {
+    top_->sad_init_done = done;
+    top_->ras_init_done = done;
+  }
+
+  // One clock: drive background agents, sample, then the rising edge
+  void tick() {
+    Val_csr& t = *top_;
+    if (t.rst_n) {
+      drive_stats();
+      drive_exc();
+      drive_sad();
+    }
+    t.eval();
+    if (t.rst_n) {
+      monitor();
+    }
+    Verilated::defaultContextp()->timeInc(5);
+    t.clk = 1;
+    t.eval();
+    Verilated::defaultContextp()->timeInc(5);
+    t.clk = 0;
+    t.eval();
+    cycle_++;
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+
+  // APB transfer, returns prdata and pslverr
+  uint32_t apb(bool write, uint32_t addr, uint32_t data, bool* error) {
+    Val_csr& t = *top_;
+    t.psel = 1;
+    t.penable = 0;
+    t.pwrite = write;
+    t.paddr = addr;
+    t.pwdata = data;
+    tick();
+    t.penable = 1;
+    t.eval();
+    expect(t.pready == 1, "pready low");
+    uint32_t rdata = t.prdata;
+    bool err = t.pslverr;
+    tick();
+    t.psel = 0;
+    t.penable = 0;
+    t.pwrite = 0;
+    if (error) *error = err;
+    return rdata;
+  }
+
+  uint32_t read(uint32_t addr, bool expect_error = false) {
+    bool err = false;
+    uint32_t v = apb(false, addr, 0, &err);
+    if (err != expect_error) {
+      char m[96];
+      std::snprintf(m, sizeof m, "read 0x%03x pslverr %d, expected %d", addr, err, expect_error);
+      fail(m);
+    }
+    return v;
+  }
+
+  void write(uint32_t addr, uint32_t data, bool expect_error = false) {
+    bool err = false;
+    apb(true, addr, data, &err);
+    if (err != expect_error) {
+      char m[96];
+      std::snprintf(m, sizeof m, "write 0x%03x pslverr %d, expected %d", addr, err, expect_error);
+      fail(m);
+    }
+  }
+
+  uint64_t read_counter(int n) {
+    uint32_t lo = read(kRegStats + 8 * n);
+    uint32_t hi = read(kRegStats + 8 * n + 4);
+    return (uint64_t(hi) << 32) | lo;
+  }
+
+  void check_reg(uint32_t addr, uint32_t expected, const char* name) {
+    uint32_t v = read(addr);
+    if (v != expected) {
+      char m[128];
+      std::snprintf(m, sizeof m, "%s = 0x%08x, expected 0x%08x", name, v, expected);
+      fail(m);
+    }
+  }
+
+  // Statistics agent and its reference counts
+  bool stats_on = false;
+  double stats_rate = 0.5;
+  bool stats_max_bytes = false;
+  std::array<uint64_t, kNumStats> ref_{};
+
+  // SA command responder
+  int sad_delay_min = 2;
+  int sad_delay_max = 12;
+  uint32_t sad_status = kOk;
+  int commands_seen = 0;
+  std::vector<uint32_t> last_cmd_key;
+  uint32_t last_cmd_op = 0, last_cmd_dir = 0, last_cmd_index = 0, last_cmd_spi = 0, last_cmd_mode = 0;
+  uint64_t last_cmd_seq = 0;
+
+  // Exception agents
+  double exc_valid_rate = 1.0;
+  double exc_ready_rate = 1.0;
+  std::array<std::deque<Report>, 3> exc_queue_;
+  std::array<size_t, 3> exc_pos_{};
+  std::array<int, 3> exc_gap_{};
+  std::vector<Report> received_;
+  int exc_sent = 0;
+
+  void queue_report(const Report& r) { exc_queue_[r.source].push_back(r); }
+
+  bool exc_idle() const {
+    for (auto& q : exc_queue_)
+      if (!q.empty()) return false;
+    return true;
+  }
+
+ private:
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  int len() { return stats_max_bytes ? kMaxLen : int(rng_() % (kMaxLen + 1)); }
+
+  void drive_stats() {
+    Val_csr& t = *top_;
+    clear_stats();
+    if (!stats_on) return;
+    if (chance(stats_rate)) {
+      t.enc_stat_rx_valid = 1;
+      t.enc_stat_rx_bytes = len();
+      ref_[0]++;
+      ref_[1] += t.enc_stat_rx_bytes;
+    }
+    if (chance(stats_rate)) {
+      t.enc_stat_drop_valid = 1;
+      t.enc_stat_drop_id = 6 + rng_() % 6;
+      t.enc_stat_drop_bytes = len();
+      ref_[t.enc_stat_drop_id]++;
+      ref_[5] += t.enc_stat_drop_bytes;
+    }
+    if (chance(stats_rate)) {
+      t.enc_stat_note_valid = 1;
+      t.enc_stat_note_id = 6 + rng_() % 7;
+      ref_[t.enc_stat_note_id]++;
+    }
+    if (chance(stats_rate)) {
+      t.frg_stat_tx_valid = 1;
+      t.frg_stat_tx_bytes = len();
+      ref_[2]++;
+      ref_[3] += t.frg_stat_tx_bytes;
+    }
+    if (chance(stats_rate)) {
+      t.frg_stat_frame_valid = 1;
+      ref_[4]++;
+    }
+    if (chance(stats_rate)) {
+      t.ras_stat_rx_valid = 1;
+      t.ras_stat_rx_bytes = len();
+      ref_[16]++;
+      ref_[17] += t.ras_stat_rx_bytes;
+    }
+    if (chance(stats_rate)) {
+      t.ras_stat_drop_valid = 1;
+      t.ras_stat_drop_id = 22 + rng_() % 12;
+      t.ras_stat_drop_bytes = len();
+      ref_[t.ras_stat_drop_id]++;
+      ref_[20] += t.ras_stat_drop_bytes;
+    }
+    if (chance(stats_rate)) {
+      t.ras_stat_note_valid = 1;
+      t.ras_stat_note_id = (rng_() & 1) ? 47 : 22 + rng_() % 12;
+      ref_[t.ras_stat_note_id]++;
+    }
+    if (chance(stats_rate)) {
+      t.dec_stat_tx_valid = 1;
+      t.dec_stat_tx_bytes = len();
+      ref_[18]++;
+      ref_[19] += t.dec_stat_tx_bytes;
+    }
+    if (chance(stats_rate)) {
+      t.dec_stat_drop_valid = 1;
+      t.dec_stat_drop_id = 34 + rng_() % 11;
+      t.dec_stat_drop_bytes = len();
+      ref_[t.dec_stat_drop_id]++;
+      ref_[21] += t.dec_stat_drop_bytes;
+    }
+  }
+
+  void drive_exc() {
+    Val_csr& t = *top_;
+    clear_exc();
+    t.m_exc_tready = chance(exc_ready_rate);
+    CData* valid[3] = {&t.enc_exc_valid, &t.ras_exc_valid, &t.dec_exc_valid};
+    CData* last[3] = {&t.enc_exc_last, &t.ras_exc_last, &t.dec_exc_last};
+    CData* keep[3] = {&t.enc_exc_keep, &t.ras_exc_keep, &t.dec_exc_keep};
+    QData* data[3] = {&t.enc_exc_data, &t.ras_exc_data, &t.dec_exc_data};
+    for (int s = 0; s < 3; s++) {
+      if (exc_queue_[s].empty()) continue;
+      if (exc_gap_[s] > 0) {
+        exc_gap_[s]--;
+        continue;
+      }
+      if (!chance(exc_valid_rate)) continue;
+      const Report& r = exc_queue_[s].front();
+      size_t b = exc_pos_[s];
+      bool is_last = (b + 1 == r.beats.size());
+      *valid[s] = 1;
+      *data[s] = r.beats[b];
+      *last[s] = is_last;
+      *keep[s] = is_last ? last_keep(r.snap) : 0xff;
+      if (b == 0) exc_sent++;
+      if (is_last) {
+        exc_queue_[s].pop_front();
+        exc_pos_[s] = 0;
+      } else {
+        exc_pos_[s]++;
+      }
+    }
+  }
+
+  void drive_sad() {
+    Val_csr& t = *top_;
+    t.sad_cmd_done = 0;
+    if (sad_pending_ > 0) {
+      sad_pending_--;
+    } else if (sad_pending_ == 0) {
+      t.sad_cmd_done = 1;
+      t.sad_cmd_status = sad_status;
+      sad_pending_ = -1;
+    }
+  }
+
+  void monitor() {
+    Val_csr& t = *top_;
+
+    // Commands
+    if (t.csr_cmd_valid) {
+      expect(sad_pending_ < 0 && !t.sad_cmd_done, "command while one is outstanding");
+      commands_seen++;
+      last_cmd_op = t.csr_cmd_op;
+      last_cmd_dir = t.csr_cmd_dir;
+      last_cmd_index = t.csr_cmd_index;
+      last_cmd_spi = t.csr_cmd_spi;
+      last_cmd_mode = t.csr_cmd_mode;
+      last_cmd_seq = t.csr_cmd_seq;
+      last_cmd_key.assign(8, 0);
+      for (int i = 0; i < 8; i++) last_cmd_key[i] = t.csr_cmd_key[i];
+      sad_pending_ = sad_delay_min + int(rng_() % (sad_delay_max - sad_delay_min + 1));
+    }
+    expect(!(prev_cmd_valid_ && t.csr_cmd_valid), "csr_cmd_valid longer than one cycle");
+    prev_cmd_valid_ = t.csr_cmd_valid;
+
+    // Exception output
+    if (t.m_exc_tvalid && t.m_exc_tready) {
+      out_beats_.push_back({t.m_exc_tdata, t.m_exc_tkeep, t.m_exc_tlast != 0});
+      if (t.m_exc_tlast) check_report();
+    }
+  }
+
+  struct Beat {
+    uint64_t data;
+    uint8_t keep;
+    bool last;
+  };
+
+  void check_report() {
+    int snap = int((out_beats_[0].data >> 48) & 0xff);
+    size_t beats = 3 + (snap + 7) / 8;
+    expect(out_beats_.size() == beats, "exception report length");
+    for (size_t i = 0; i + 1 < out_beats_.size(); i++) {
+      expect(out_beats_[i].keep == 0xff, "tkeep before the last beat");
+      expect(!out_beats_[i].last, "tlast before the last beat");
+    }
+    expect(out_beats_.back().keep == last_keep(snap), "tkeep on the last beat");
+    Report r;
+    r.source = int((out_beats_[1].data >> 32) & 0x3);
+    r.snap = snap;
+    for (auto& b : out_beats_) r.beats.push_back(b.data);
+    received_.push_back(r);
+    out_beats_.clear();
+  }
+
+  std::mt19937 rng_;
+  std::unique_ptr<Val_csr> top_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  int sad_pending_ = -1;
+  bool prev_cmd_valid_ = false;
+  std::vector<Beat> out_beats_;
+};
+
+// Compare reports received against the ones sent, by tag, ignoring bytes past tkeep
+bool same_report(const Report& a, const Report& b) {
+  if (a.beats.size() != b.beats.size()) return false;
+  for (size_t i = 0; i < a.beats.size(); i++) {
+    uint64_t mask = ~0ull;
+    if (i + 1 == a.beats.size() && i >= 3 && a.snap % 8 != 0) mask = (1ull << (8 * (a.snap % 8))) - 1;
+    if ((a.beats[i] & mask) != (b.beats[i] & mask)) return false;
+  }
+  return true;
+}
+
+// Tests
+
+bool test_reset_values(Env& env) {
+  env.reset(false);
+  Val_csr& t = env.top();
+
+  // Initialization not finished
+  env.check_reg(kRegId, kIdValue, "ID");
+  env.check_reg(kRegCtrl, 0, "CTRL");
+  env.check_reg(kRegStatus, 0, "STATUS");
+  env.check_reg(kRegIrqStatus, 0, "IRQ_STATUS");
+  env.check_reg(kRegIrqMask, 0, "IRQ_MASK");
+  env.check_reg(kRegRasTimeout, 1000, "RAS_TIMEOUT");
+  env.check_reg(kRegRasPrescale, 8000, "RAS_PRESCALE");
+  for (uint32_t a = kRegKey0; a <= kRegSeqHi; a += 4) env.check_reg(a, 0, "shadow register");
+  env.check_reg(kRegCmdStatus, 0, "SA_CMD_STATUS");
+  env.expect(t.csr_init_done == 0, "csr_init_done before the units finish");
+  env.expect(t.irq == 0 && t.m_exc_tvalid == 0 && t.csr_cmd_valid == 0, "outputs active in reset");
+  env.expect(t.csr_ras_timeout == 1000 && t.csr_ras_prescale == 8000 && t.csr_ras_enable == 0,
+             "reassembly outputs after reset");
+
+  // One unit alone is not enough
+  t.sad_init_done = 1;
+  env.run(3);
+  env.check_reg(kRegStatus, 0, "STATUS with ras still initializing");
+  t.ras_init_done = 1;
+  env.run(2);
+  env.check_reg(kRegStatus, 1, "STATUS after initialization");
+  env.expect(t.csr_init_done == 1, "csr_init_done after initialization");
+  for (int n = 0; n < kNumStats; n++)
+    if (counter_exists(n)) env.expect(env.read_counter(n) == 0, "counter not zero after reset");
+  return env.errors() == 0;
+}
+
+bool test_registers(Env& env) {
+  env.reset();
+  Val_csr& t = env.top();
+  std::mt19937& rng = env.rng();
+
+  // Read and write registers
+  env.write(kRegCtrl, 0xffffffff);
+  env.check_reg(kRegCtrl, 1, "CTRL");
+  env.expect(t.csr_ras_enable == 1, "csr_ras_enable");
+  env.write(kRegRasTimeout, 0x12345678);
+  env.check_reg(kRegRasTimeout, 0x5678, "RAS_TIMEOUT");
+  env.expect(t.csr_ras_timeout == 0x5678, "csr_ras_timeout");
+  env.write(kRegRasPrescale, 0xabcd0001);
+  env.check_reg(kRegRasPrescale, 0x0001, "RAS_PRESCALE");
+  env.expect(t.csr_ras_prescale == 0x0001, "csr_ras_prescale");
+  env.write(kRegIrqMask, 0xff);
+  env.check_reg(kRegIrqMask, 0xf, "IRQ_MASK");
+  env.write(kRegIrqMask, 0);
+  std::vector<uint32_t> shadow;
+  for (uint32_t a = kRegKey0; a <= kRegSeqHi; a += 4) {
+    uint32_t v = rng();
+    shadow.push_back(v);
+    env.write(a, v);
+  }
+  for (uint32_t a = kRegKey0, i = 0; a <= kRegSeqHi; a += 4, i++) env.check_reg(a, shadow[i], "shadow register");
+
+  // Read-only registers ignore writes without error
+  env.write(kRegId, 0);
+  env.write(kRegStatus, 0xffffffff);
+  env.write(kRegCmdStatus, 0xffffffff);
+  env.write(kRegStats + 8 * 3, 0xffffffff);
+  env.check_reg(kRegId, kIdValue, "ID after a write");
+  env.check_reg(kRegStatus, 1, "STATUS after a write");
+  env.check_reg(kRegCmdStatus, 0, "SA_CMD_STATUS after a write");
+  env.expect(env.read_counter(3) == 0, "counter after a write");
+  env.check_reg(kRegCmd, 0, "SA_CMD reads zero");
+
+  // Unlisted addresses and reserved counters
+  const uint32_t unlisted[] = {0x01C, 0x020, 0x03C, 0x084, 0x100, 0x3FC, 0x580, 0x5FC, 0x600, 0xFFC};
+  for (uint32_t a : unlisted) {
+    env.expect(env.read(a, true) == 0, "unlisted address reads zero");
+    env.write(a, 0xffffffff, true);
+  }
+  for (int n = 13; n <= 15; n++) {
+    env.expect(env.read(kRegStats + 8 * n, true) == 0, "reserved counter low word");
+    env.expect(env.read(kRegStats + 8 * n + 4, true) == 0, "reserved counter high word");
+  }
+  for (int n = 48; n < 64; n++) env.expect(env.read(kRegStats + 8 * n, true) == 0, "counter past 47");
+
+  // Bits 1:0 of the address are ignored
+  env.check_reg(kRegId + 2, kIdValue, "ID at an unaligned address");
+  return env.errors() == 0;
+}
+
+bool test_commands(Env& env) {
+  env.reset(false);
+  Val_csr& t = env.top();
+  std::mt19937& rng = env.rng();
+
+  // During initialization a command completes at once with BUSY
+  env.write(kRegIrqMask, kIrqCmdDone);
+  env.write(kRegCmd, 1);
+  env.run(3);
+  env.expect(env.commands_seen == 0, "command sent during initialization");
+  env.check_reg(kRegCmdStatus, 0x2 | (kBusy << 4), "SA_CMD_STATUS after a command during initialization");
+  env.check_reg(kRegIrqStatus, kIrqCmdDone, "CMD_DONE after a command during initialization");
+  env.expect(t.irq == 0, "irq during initialization");
+  env.set_init(true);
+  env.run(2);
+  env.expect(t.irq == 1, "irq after initialization with CMD_DONE pending");
+  env.write(kRegIrqStatus, kIrqCmdDone);
+  env.expect(t.irq == 0, "irq after clearing CMD_DONE");
+
+  // Operation 0 completes at once with BAD_ARG
+  env.write(kRegCmd, 0x00010100);
+  env.run(3);
+  env.expect(env.commands_seen == 0, "operation 0 sent");
+  env.check_reg(kRegCmdStatus, 0x2 | (kBadArg << 4), "SA_CMD_STATUS after operation 0");
+  env.write(kRegIrqStatus, kIrqCmdDone);
+
+  for (int round = 0; round < 40; round++) {
+    uint32_t key[8], salt = rng(), spi = rng(), src = rng(), dst = rng(), seq_lo = rng(), seq_hi = rng();
+    bool aes256 = rng() & 1;
+    uint32_t mode = (rng() & ~1u) | (aes256 ? 1 : 0);
+    for (int i = 0; i < 8; i++) {
+      key[i] = rng();
+      env.write(kRegKey0 + 4 * i, key[i]);
+    }
+    env.write(kRegSalt, salt);
+    env.write(kRegSpi, spi);
+    env.write(kRegTunSrc, src);
+    env.write(kRegTunDst, dst);
+    env.write(kRegMode, mode);
+    env.write(kRegSeqLo, seq_lo);
+    env.write(kRegSeqHi, seq_hi);
+    uint32_t op = 1 + rng() % 3, dir = rng() & 1, index = rng() & 0xff;
+    uint32_t status = rng() % 6;
+    env.sad_status = status;
+    env.sad_delay_min = (round % 4 == 0) ? 3 : 24;
+    env.sad_delay_max = env.sad_delay_min + int(rng() % 30);
+    int before = env.commands_seen;
+    env.write(kRegCmd, op | (dir << 8) | (index << 16));
+    uint32_t st = env.read(kRegCmdStatus);
+    env.expect((st & 3) == 1, "SA_CMD_STATUS right after the command write");
+    if (env.sad_delay_min > 20) {
+      env.check_reg(kRegStatus, 0x3, "STATUS while busy");
+
+      // Writes while busy are refused
+      env.write(kRegSpi, ~spi, true);
+      env.write(kRegKey0 + 4 * (rng() % 8), 0, true);
+      env.write(kRegCmd, 1, true);
+      env.check_reg(kRegSpi, spi, "SPI after a refused write");
+      env.check_reg(kRegIrqStatus, 0, "IRQ_STATUS while busy");
+    }
+    for (int i = 0; i < 200 && (env.read(kRegCmdStatus) & 1); i++) {
+    }
+    env.expect(env.commands_seen == before + 1, "command not sent once");
+    env.expect(env.last_cmd_op == op && env.last_cmd_dir == dir && env.last_cmd_index == index,
+               "command operation, direction or index");
+    env.expect(env.last_cmd_spi == spi && env.last_cmd_mode == mode, "command SPI or mode");
+    env.expect(env.last_cmd_seq == ((uint64_t(seq_hi) << 32) | seq_lo), "command sequence number");
+    for (int i = 0; i < 8; i++) {
+      uint32_t expected = (i >= 4 && !aes256) ? 0 : key[i];
+      env.expect(env.last_cmd_key[7 - i] == expected, "command key word");
+    }
+    env.check_reg(kRegCmdStatus, 0x2 | (status << 4), "SA_CMD_STATUS after completion");
+    env.check_reg(kRegStatus, 0x1, "STATUS after completion");
+    env.check_reg(kRegIrqStatus, kIrqCmdDone, "CMD_DONE after completion");
+    env.expect(t.irq == 1, "irq after completion");
+    env.write(kRegIrqStatus, kIrqCmdDone);
+    env.expect(t.irq == 0, "irq after clear");
+  }
+
+  // A shadow write right after completion is accepted again
+  env.write(kRegSpi, 0x5a5a5a5a);
+  env.check_reg(kRegSpi, 0x5a5a5a5a, "SPI after completion");
+  return env.errors() == 0;
+}
+
+bool test_irq(Env& env) {
+  env.reset();
+  Val_csr& t = env.top();
+
+  // SA_EXPIRED, masked and unmasked
+  t.sad_expired = 1;
+  env.run(1);
+  t.sad_expired = 0;
+  env.run(1);
+  env.check_reg(kRegIrqStatus, kIrqSaExpired, "SA_EXPIRED");
+  env.expect(t.irq == 0, "irq with the source masked");
+  env.write(kRegIrqMask, kIrqSaExpired);
+  env.expect(t.irq == 1, "irq with the source unmasked");
+  env.write(kRegIrqStatus, kIrqCmdDone | kIrqExcLost);
+  env.check_reg(kRegIrqStatus, kIrqSaExpired, "W1C of other bits");
+  env.write(kRegIrqStatus, kIrqSaExpired);
+  env.check_reg(kRegIrqStatus, 0, "W1C");
+  env.expect(t.irq == 0, "irq after W1C");
+
+  // An event in the cycle of the clearing write leaves the bit set
+  for (int offset = 0; offset < 3; offset++) {
+    t.psel = 1;
+    t.penable = 0;
+    t.pwrite = 1;
+    t.paddr = kRegIrqStatus;
+    t.pwdata = kIrqSaExpired;
+    t.sad_expired = (offset == 0);
+    env.tick();
+    t.penable = 1;
+    t.sad_expired = (offset == 1);
+    env.tick();
+    t.psel = 0;
+    t.penable = 0;
+    t.sad_expired = (offset == 2);
+    env.tick();
+    t.sad_expired = 0;
+    env.run(1);
+    uint32_t expected = (offset == 0) ? 0 : kIrqSaExpired;
+    env.check_reg(kRegIrqStatus, expected, "SA_EXPIRED against a clearing write");
+    env.write(kRegIrqStatus, 0xf);
+  }
+  env.write(kRegIrqMask, 0);
+  return env.errors() == 0;
+}
+
+bool test_stats_random(Env& env) {
+  env.reset();
+  std::mt19937& rng = env.rng();
+
+  // Reads in traffic never go backwards and never run ahead of the reference
+  std::array<uint64_t, kNumStats> seen{};
+  env.stats_on = true;
+  for (int phase = 0; phase < 4; phase++) {
+    env.stats_rate = 0.2 + 0.25 * phase;
+    for (int i = 0; i < 400; i++) {
+      int n = int(rng() % kNumStats);
+      if (!counter_exists(n)) continue;
+      uint64_t v = env.read_counter(n);
+      env.expect(v >= seen[n], "counter went backwards");
+      env.expect(v <= env.ref_[n], "counter ahead of the reference");
+      seen[n] = v;
+    }
+  }
+
+  // Exact values once idle
+  env.stats_on = false;
+  env.run(8);
+  for (int n = 0; n < kNumStats; n++) {
+    if (!counter_exists(n)) continue;
+    uint64_t v = env.read_counter(n);
+    if (v != env.ref_[n]) {
+      char m[96];
+      std::snprintf(m, sizeof m, "counter %d = %llu, expected %llu", n, (unsigned long long)v,
+                    (unsigned long long)env.ref_[n]);
+      env.fail(m);
+    }
+  }
+  return env.errors() == 0;
+}
+
+bool test_stats_latch(Env& env) {
+  env.reset();
+  std::mt19937& rng = env.rng();
+
+  // Drive OUT_RX_BYTES past 2^32 with largest frames
+  env.stats_on = true;
+  env.stats_rate = 1.0;
+  env.stats_max_bytes = true;
+  while (env.ref_[1] < (1ull << 32) - 40 * uint64_t(kMaxLen)) env.run(1000);
+  env.stats_on = false;
+  env.run(8);
+
+  // Low word read, then the counter crosses 2^32, then the high word
+  uint64_t before = env.ref_[1];
+  uint32_t lo = env.read(kRegStats + 8 * 1);
+  env.stats_on = true;
+  while (env.ref_[1] < (1ull << 32) + 10 * uint64_t(kMaxLen)) env.run(1);
+  env.stats_on = false;
+  env.run(8);
+  uint32_t hi = env.read(kRegStats + 8 * 1 + 4);
+  env.expect(((uint64_t(hi) << 32) | lo) == before, "high word not latched with the low word");
+
+  // A high read of another counter also returns the latched word
+  uint32_t again = env.read(kRegStats + 8 * 17 + 4);
+  env.expect(again == hi, "second high-word read");
+  env.expect(env.read_counter(1) == env.ref_[1], "counter after crossing 2^32");
+
+  // Low and high reads in traffic give values the counter really had
+  env.stats_on = true;
+  env.stats_rate = 0.7;
+  for (int i = 0; i < 200; i++) {
+    int n = (rng() & 1) ? 1 : 17;
+    uint64_t floor = env.ref_[n];
+    uint64_t v = env.read_counter(n);
+    uint64_t ceiling = env.ref_[n];
+    env.expect(v + 4 * uint64_t(kMaxLen) >= floor && v <= ceiling, "64-bit read in traffic");
+  }
+  env.stats_on = false;
+  env.stats_max_bytes = false;
+  env.run(8);
+  env.expect(env.read_counter(1) == env.ref_[1], "OUT_RX_BYTES at the end");
+  env.expect(env.read_counter(17) == env.ref_[17], "IN_RX_BYTES at the end");
+  return env.errors() == 0;
+}
+
+// Wait until the sources have sent everything and the output has drained
+void drain_exc(Env& env) {
+  for (int i = 0; i < 200000 && !env.exc_idle(); i++) env.tick();
+  env.exc_ready_rate = 1.0;
+  env.run(700);
+}
+
+bool match_reports(Env& env, const std::vector<Report>& sent, std::vector<bool>* got) {
+  got->assign(sent.size(), false);
+  std::array<int, 3> last_index{-1, -1, -1};
+  for (const Report& r : env.received_) {
+    uint32_t tag = uint32_t(r.beats[1] & 0xffffffff);
+    if (tag >= sent.size() || (*got)[tag] || !same_report(sent[tag], r)) {
+      env.fail("exception report not sent, duplicated or changed");
+      continue;
+    }
+    (*got)[tag] = true;
+    int s = sent[tag].source;
+    env.expect(int(tag) > last_index[s], "reports of one source out of order");
+    last_index[s] = int(tag);
+  }
+  return env.errors() == 0;
+}
+
+bool test_exc_random(Env& env) {
+  env.reset();
+  std::mt19937& rng = env.rng();
+  env.write(kRegIrqMask, kIrqExcQueued | kIrqExcLost);
+
+  // Random reports with gaps and backpressure
+  std::vector<Report> sent;
+  for (int i = 0; i < 600; i++) {
+    int source = int(rng() % 3);
+    Report r = make_report(rng, source, uint32_t(i), int(rng() % 65));
+    sent.push_back(r);
+  }
+  env.exc_valid_rate = 0.7;
+  env.exc_ready_rate = 0.5;
+  env.stats_on = true;
+  env.stats_rate = 0.3;
+
+  // Space reports of one source so that most are queued
+  size_t next = 0;
+  while (next < sent.size()) {
+    for (int k = 0; k < 3 && next < sent.size(); k++, next++) {
+      const Report& r = sent[next];
+      env.queue_report(r);
+      env.exc_gap_[r.source] = int(rng() % 40);
+    }
+    for (int i = 0; i < 60 && !env.exc_idle(); i++) env.tick();
+  }
+  drain_exc(env);
+  env.stats_on = false;
+  env.run(8);
+
+  std::vector<bool> got;
+  match_reports(env, sent, &got);
+  uint64_t queued = env.received_.size();
+  uint64_t lost = sent.size() - queued;
+  env.expect(env.exc_sent == int(sent.size()), "reports not all sent");
+  env.expect(env.read_counter(kExcReports) == queued, "EXC_REPORTS");
+  env.expect(env.read_counter(kExcLost) == lost, "EXC_LOST");
+  uint32_t irq_status = env.read(kRegIrqStatus);
+  env.expect((irq_status & kIrqExcQueued) != 0, "EXC_QUEUED not raised");
+  env.expect(((irq_status & kIrqExcLost) != 0) == (lost != 0), "EXC_LOST raised wrongly");
+  std::printf("  %llu reports queued, %llu lost\n", (unsigned long long)queued, (unsigned long long)lost);
+  env.expect(queued > sent.size() / 2, "too few reports queued");
+  return env.errors() == 0;
+}
+
+bool test_exc_loss(Env& env) {
+  env.reset();
+  std::mt19937& rng = env.rng();
+  std::vector<Report> sent;
+  env.exc_valid_rate = 1.0;
+
+  // With the host not reading, 46 reports of 11 beats fit in 512 words
+  env.exc_ready_rate = 0.0;
+  for (int i = 0; i < 60; i++) {
+    Report r = make_report(rng, i % 3, uint32_t(sent.size()), 64);
+    sent.push_back(r);
+    env.queue_report(r);
+    env.run(30);
+  }
+  env.run(50);
+  env.expect(env.received_.empty(), "output while tready is low");
+  env.expect(env.read_counter(kExcReports) == 46, "EXC_REPORTS with the FIFO full");
+  env.expect(env.read_counter(kExcLost) == 14, "EXC_LOST with the FIFO full");
+  env.check_reg(kRegIrqStatus, kIrqExcQueued | kIrqExcLost, "IRQ_STATUS with the FIFO full");
+  drain_exc(env);
+  std::vector<bool> got;
+  match_reports(env, sent, &got);
+  for (size_t i = 0; i < sent.size(); i++) env.expect(got[i] == (i < 46), "the first 46 reports are kept");
+
+  // A report that starts while the same source's previous one is still staged is lost
+  env.write(kRegIrqStatus, 0xf);
+  size_t first = sent.size();
+  Report a = make_report(rng, 1, uint32_t(sent.size()), 20);
+  sent.push_back(a);
+  Report b = make_report(rng, 1, uint32_t(sent.size()), 0);
+  sent.push_back(b);
+  env.queue_report(a);
+  env.queue_report(b);
+  env.run(60);
+
+  // Three sources finishing together are all queued
+  for (int s = 0; s < 3; s++) {
+    Report r = make_report(rng, s, uint32_t(sent.size()), 64);
+    sent.push_back(r);
+    env.queue_report(r);
+  }
+  drain_exc(env);
+  match_reports(env, sent, &got);
+  env.expect(got[first] && !got[first + 1], "back-to-back reports of one source");
+  env.expect(got[first + 2] && got[first + 3] && got[first + 4], "reports of three sources together");
+  env.expect(env.read_counter(kExcReports) == 46 + 4, "EXC_REPORTS at the end");
+  env.expect(env.read_counter(kExcLost) == 14 + 1, "EXC_LOST at the end");
+  return env.errors() == 0;
+}
+
+bool test_reset_in_traffic(Env& env) {
+  env.reset();
+  Val_csr& t = env.top();
+  std::mt19937& rng = env.rng();
+
+  // Traffic of every kind, then reset in the middle of a command and of reports
+  env.write(kRegIrqMask, 0xf);
+  env.write(kRegCtrl, 1);
+  env.write(kRegSpi, 0x1234);
+  env.stats_on = true;
+  env.stats_rate = 0.5;
+  env.exc_ready_rate = 0.3;
+  for (int i = 0; i < 30; i++) env.queue_report(make_report(rng, i % 3, uint32_t(i), int(rng() % 65)));
+  env.sad_delay_min = 50;
+  env.sad_delay_max = 60;
+  env.write(kRegCmd, 1);
+  env.run(int(rng() % 100) + 20);
+  env.stats_on = false;
+  env.reset(false);
+
+  // Everything is back to its reset state, and the first access works
+  env.check_reg(kRegStatus, 0, "STATUS right after reset");
+  env.check_reg(kRegCtrl, 0, "CTRL after reset");
+  env.check_reg(kRegSpi, 0, "SPI after reset");
+  env.check_reg(kRegIrqStatus, 0, "IRQ_STATUS after reset");
+  env.check_reg(kRegCmdStatus, 0, "SA_CMD_STATUS after reset");
+  env.expect(t.m_exc_tvalid == 0 && t.irq == 0 && t.csr_cmd_valid == 0, "outputs after reset");
+  env.set_init(true);
+  env.run(3);
+  for (int n = 0; n < kNumStats; n++)
+    if (counter_exists(n)) env.expect(env.read_counter(n) == 0, "counter after reset");
+  env.run(100);
+  env.expect(env.received_.empty() && t.m_exc_tvalid == 0, "exception output after reset");
+
+  // A command right after initialization runs normally
+  env.sad_delay_min = 2;
+  env.sad_delay_max = 5;
+  env.sad_status = kOk;
+  int before = env.commands_seen;
+  env.write(kRegCmd, 2);
+  env.run(10);
+  env.expect(env.commands_seen == before + 1, "command after reset");
+  env.check_reg(kRegCmdStatus, 0x2, "SA_CMD_STATUS after a command");
+  return env.errors() == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 7;
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = uint32_t(std::strtoul(argv[i] + 6, nullptr, 10));
+  }
+
+  struct Test {
+    const char* name;
+    bool (*run)(Env&);
+  };
+  const Test tests[] = {
+      {"reset_values", test_reset_values},   {"registers", test_registers},
+      {"commands", test_commands},           {"irq", test_irq},
+      {"stats_random", test_stats_random},   {"stats_latch", test_stats_latch},
+      {"exc_random", test_exc_random},       {"exc_loss", test_exc_loss},
+      {"reset_in_traffic", test_reset_in_traffic},
+  };
+
+  int passed = 0, failed = 0;
+  Env env(seed);
+  for (const Test& test : tests) {
+    env.begin_test();
+    bool ok = test.run(env);
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", test.name);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

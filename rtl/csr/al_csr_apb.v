@@ -1,0 +1,365 @@
+// APB4 register file, SA shadow registers, command interface and interrupt
+//
+// Read data and the address error are captured in the setup phase, so the
+// access phase drives prdata straight from flops. A statistics low-word
+// read latches the high word of the same counter for the next high-word
+// read. SA_CMD either completes at once (engine initializing or operation
+// 0) or pulses csr_cmd_valid and holds the shadow values until
+// sad_cmd_done.
+module al_csr_apb (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    csr_init_done,
+    csr_ras_enable,
+    csr_ras_timeout,
+    csr_ras_prescale,
+    sad_init_done,
+    ras_init_done,
+    sad_expired,
+    csr_cmd_valid,
+    csr_cmd_op,
+    csr_cmd_dir,
+    csr_cmd_index,
+    csr_cmd_key,
+    csr_cmd_salt,
+    csr_cmd_spi,
+    csr_cmd_src,
+    csr_cmd_dst,
+    csr_cmd_mode,
+    csr_cmd_seq,
+    sad_cmd_done,
+    sad_cmd_status,
+    csr_stat_rd_index,
+    csr_stat_rd_data,
+    csr_exc_queued,
+    csr_exc_lost
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared constants, only a few are used here
+  `include "al_defs.vh"
+  `include "al_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WORD_W = AL_APB_DATA_W;
+  localparam COUNT_W = 64;
+  localparam LOST_W = 3;
+  localparam KEY_WORDS = AL_KEY_W / WORD_W;
+  localparam KEY_SEL_W = 3;
+  localparam KEY_HALF = AL_KEY_W / 2;
+  localparam WORD_LSB = 2;
+
+  // Address regions
+  localparam KEY_REGION_LSB = 5;
+  localparam [AL_APB_ADDR_W-1:KEY_REGION_LSB] KEY_REGION = AL_REG_SA_KEY0[AL_APB_ADDR_W-1:KEY_REGION_LSB];
+  localparam STATS_REGION_LSB = 9;
+  localparam [AL_APB_ADDR_W-1:STATS_REGION_LSB] STATS_REGION = AL_REG_STATS_BASE[AL_APB_ADDR_W-1:STATS_REGION_LSB];
+  localparam STAT_HIGH_BIT = 2;
+  localparam STAT_INDEX_LSB = 3;
+  localparam RESERVED_LO = AL_ST_OUT_OPTIONS_POST + 1;
+  localparam RESERVED_HI = AL_ST_IN_RX_PKTS - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [AL_APB_ADDR_W-1:0] paddr;
+  input wire [AL_APB_DATA_W-1:0] pwdata;
+  input wire [AL_APB_DATA_W/8-1:0] pstrb;
+  output wire [AL_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+  output wire csr_init_done;
+  output wire csr_ras_enable;
+  output wire [AL_TIMER_W-1:0] csr_ras_timeout;
+  output wire [AL_TIMER_W-1:0] csr_ras_prescale;
+  input wire sad_init_done;
+  input wire ras_init_done;
+  input wire sad_expired;
+  output wire csr_cmd_valid;
+  output wire [AL_CMD_OP_W-1:0] csr_cmd_op;
+  output wire csr_cmd_dir;
+  output wire [AL_SA_W-1:0] csr_cmd_index;
+  output wire [AL_KEY_W-1:0] csr_cmd_key;
+  output wire [32-1:0] csr_cmd_salt;
+  output wire [32-1:0] csr_cmd_spi;
+  output wire [32-1:0] csr_cmd_src;
+  output wire [32-1:0] csr_cmd_dst;
+  output wire [AL_MODE_W-1:0] csr_cmd_mode;
+  output wire [AL_SEQ_W-1:0] csr_cmd_seq;
+  input wire sad_cmd_done;
+  input wire [AL_CMDST_W-1:0] sad_cmd_status;
+  output wire [AL_STAT_ID_W-1:0] csr_stat_rd_index;
+  input wire [COUNT_W-1:0] csr_stat_rd_data;
+  input wire csr_exc_queued;
+  input wire [LOST_W-1:0] csr_exc_lost;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every write is a whole word, and bits 1:0 of the address are ignored
+  wire [AL_APB_DATA_W/8-1:0] unused_strb = pstrb;
+  wire [WORD_LSB-1:0] unused_byte_addr = paddr[WORD_LSB-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire apb_setup = psel && !penable;
+  wire apb_access = psel && penable;
+  wire apb_write = apb_access && pwrite;
+  wire [AL_APB_ADDR_W-1:0] word_addr = {paddr[AL_APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
+
+  // Control registers
+  reg init_done_q;
+  reg ras_enable_q;
+  reg [AL_IRQ_W-1:0] irq_status_q;
+  reg [AL_IRQ_W-1:0] irq_mask_q;
+  reg [AL_TIMER_W-1:0] ras_timeout_q;
+  reg [AL_TIMER_W-1:0] ras_prescale_q;
+
+  // Shadow registers
+  reg [WORD_W-1:0] key_q[0:KEY_WORDS-1];
+  reg [WORD_W-1:0] salt_q;
+  reg [WORD_W-1:0] spi_q;
+  reg [WORD_W-1:0] tun_src_q;
+  reg [WORD_W-1:0] tun_dst_q;
+  reg [WORD_W-1:0] mode_q;
+  reg [WORD_W-1:0] seq_lo_q;
+  reg [WORD_W-1:0] seq_hi_q;
+
+  // Command state
+  reg cmd_busy_q;
+  reg cmd_done_q;
+  reg [AL_CMDST_W-1:0] cmd_code_q;
+  reg cmd_valid_q;
+  reg [AL_CMD_OP_W-1:0] cmd_op_q;
+  reg cmd_dir_q;
+  reg [AL_SA_W-1:0] cmd_index_q;
+
+  // Read path
+  reg [WORD_W-1:0] rdata_q;
+  reg rd_error_q;
+  reg [WORD_W-1:0] stat_hold_q;
+
+  // Address decode
+  wire in_key = (word_addr[AL_APB_ADDR_W-1:KEY_REGION_LSB] == KEY_REGION);
+  wire [KEY_SEL_W-1:0] key_sel = word_addr[KEY_REGION_LSB-1:WORD_LSB];
+  wire in_stats = (word_addr[AL_APB_ADDR_W-1:STATS_REGION_LSB] == STATS_REGION);
+  wire [AL_STAT_ID_W-1:0] stat_index = word_addr[STATS_REGION_LSB-1:STAT_INDEX_LSB];
+  wire stat_high = word_addr[STAT_HIGH_BIT];
+  wire stat_exists = (stat_index < AL_NUM_STATS[AL_STAT_ID_W-1:0])
+      && !((stat_index >= RESERVED_LO[AL_STAT_ID_W-1:0]) && (stat_index <= RESERVED_HI[AL_STAT_ID_W-1:0]));
+  wire in_shadow = in_key || (word_addr == AL_REG_SA_SALT) || (word_addr == AL_REG_SA_SPI)
+      || (word_addr == AL_REG_SA_TUN_SRC) || (word_addr == AL_REG_SA_TUN_DST)
+      || (word_addr == AL_REG_SA_MODE) || (word_addr == AL_REG_SA_SEQ_LO)
+      || (word_addr == AL_REG_SA_SEQ_HI);
+  wire is_cmd = (word_addr == AL_REG_SA_CMD);
+  wire write_refused = pwrite && cmd_busy_q && (in_shadow || is_cmd);
+
+  assign csr_stat_rd_index = stat_index;
+
+  // Read mux, evaluated in the setup phase
+  reg [WORD_W-1:0] rd_value;
+  reg rd_listed;
+
+  always @(*) begin
+    rd_value  = {WORD_W{1'b0}};
+    rd_listed = 1'b1;
+    if (in_key) begin
+      rd_value = key_q[key_sel];
+    end else if (in_stats) begin
+      rd_listed = stat_exists;
+      if (stat_exists) begin
+        rd_value = stat_high ? stat_hold_q : csr_stat_rd_data[WORD_W-1:0];
+      end
+    end else begin
+      case (word_addr)
+        AL_REG_ID: rd_value = AL_ID_VALUE;
+        AL_REG_CTRL: rd_value[AL_CTRL_RAS_EN] = ras_enable_q;
+        AL_REG_STATUS: begin
+          rd_value[AL_STATUS_INIT_DONE] = init_done_q;
+          rd_value[AL_STATUS_CMD_BUSY]  = cmd_busy_q;
+        end
+        AL_REG_IRQ_STATUS: rd_value[AL_IRQ_W-1:0] = irq_status_q;
+        AL_REG_IRQ_MASK: rd_value[AL_IRQ_W-1:0] = irq_mask_q;
+        AL_REG_RAS_TIMEOUT: rd_value[AL_TIMER_W-1:0] = ras_timeout_q;
+        AL_REG_RAS_PRESCALE: rd_value[AL_TIMER_W-1:0] = ras_prescale_q;
+        AL_REG_SA_SALT: rd_value = salt_q;
+        AL_REG_SA_SPI: rd_value = spi_q;
+        AL_REG_SA_TUN_SRC: rd_value = tun_src_q;
+        AL_REG_SA_TUN_DST: rd_value = tun_dst_q;
+        AL_REG_SA_MODE: rd_value = mode_q;
+        AL_REG_SA_SEQ_LO: rd_value = seq_lo_q;
+        AL_REG_SA_SEQ_HI: rd_value = seq_hi_q;
+        AL_REG_SA_CMD: rd_value = {WORD_W{1'b0}};
+        AL_REG_SA_CMD_STATUS: begin
+          rd_value[AL_SA_CMDST_BUSY_BIT] = cmd_busy_q;
+          rd_value[AL_SA_CMDST_DONE_BIT] = cmd_done_q;
+          rd_value[AL_SA_CMDST_CODE_LSB+:AL_CMDST_W] = cmd_code_q;
+        end
+        default: rd_listed = 1'b0;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q <= {WORD_W{1'b0}};
+      rd_error_q <= 1'b0;
+      stat_hold_q <= {WORD_W{1'b0}};
+    end else if (apb_setup) begin
+      rdata_q <= pwrite ? {WORD_W{1'b0}} : rd_value;
+      rd_error_q <= !rd_listed;
+      if (!pwrite && in_stats && stat_exists && !stat_high) begin
+        stat_hold_q <= csr_stat_rd_data[COUNT_W-1:WORD_W];
+      end
+    end
+  end
+
+  assign prdata  = rdata_q;
+  assign pready  = 1'b1;
+  assign pslverr = apb_access && (rd_error_q || write_refused);
+
+  // Plain register writes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      ras_enable_q <= 1'b0;
+      irq_mask_q <= {AL_IRQ_W{1'b0}};
+      ras_timeout_q <= AL_RAS_TIMEOUT_RESET;
+      ras_prescale_q <= AL_RAS_PRESCALE_RESET;
+    end else begin
+      init_done_q <= sad_init_done && ras_init_done;
+      if (apb_write) begin
+        case (word_addr)
+          AL_REG_CTRL: ras_enable_q <= pwdata[AL_CTRL_RAS_EN];
+          AL_REG_IRQ_MASK: irq_mask_q <= pwdata[AL_IRQ_W-1:0];
+          AL_REG_RAS_TIMEOUT: ras_timeout_q <= pwdata[AL_TIMER_W-1:0];
+          AL_REG_RAS_PRESCALE: ras_prescale_q <= pwdata[AL_TIMER_W-1:0];
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Shadow writes, refused while a command is busy
+  wire shadow_write = apb_write && in_shadow && !cmd_busy_q;
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < KEY_WORDS; k = k + 1) begin
+        key_q[k] <= {WORD_W{1'b0}};
+      end
+      salt_q <= {WORD_W{1'b0}};
+      spi_q <= {WORD_W{1'b0}};
+      tun_src_q <= {WORD_W{1'b0}};
+      tun_dst_q <= {WORD_W{1'b0}};
+      mode_q <= {WORD_W{1'b0}};
+      seq_lo_q <= {WORD_W{1'b0}};
+      seq_hi_q <= {WORD_W{1'b0}};
+    end else if (shadow_write) begin
+      if (in_key) begin
+        key_q[key_sel] <= pwdata;
+      end
+      case (word_addr)
+        AL_REG_SA_SALT: salt_q <= pwdata;
+        AL_REG_SA_SPI: spi_q <= pwdata;
+        AL_REG_SA_TUN_SRC: tun_src_q <= pwdata;
+        AL_REG_SA_TUN_DST: tun_dst_q <= pwdata;
+        AL_REG_SA_MODE: mode_q <= pwdata;
+        AL_REG_SA_SEQ_LO: seq_lo_q <= pwdata;
+        AL_REG_SA_SEQ_HI: seq_hi_q <= pwdata;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Commands
+  wire cmd_write = apb_write && is_cmd && !cmd_busy_q;
+  wire [AL_CMD_OP_W-1:0] write_op = pwdata[AL_SA_CMD_OP_LSB+:AL_CMD_OP_W];
+  wire cmd_at_once = cmd_write && (!init_done_q || (write_op == AL_CMD_NONE));
+  wire cmd_start = cmd_write && !cmd_at_once;
+  wire cmd_finish = cmd_busy_q && sad_cmd_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_busy_q <= 1'b0;
+      cmd_done_q <= 1'b0;
+      cmd_code_q <= AL_CMDST_OK;
+      cmd_valid_q <= 1'b0;
+      cmd_op_q <= AL_CMD_NONE;
+      cmd_dir_q <= AL_DIR_OUT;
+      cmd_index_q <= {AL_SA_W{1'b0}};
+    end else begin
+      cmd_valid_q <= cmd_start;
+      if (cmd_start) begin
+        cmd_busy_q <= 1'b1;
+        cmd_done_q <= 1'b0;
+        cmd_op_q <= write_op;
+        cmd_dir_q <= pwdata[AL_SA_CMD_DIR_BIT];
+        cmd_index_q <= pwdata[AL_SA_CMD_INDEX_LSB+:AL_SA_W];
+      end else if (cmd_at_once) begin
+        cmd_done_q <= 1'b1;
+        cmd_code_q <= init_done_q ? AL_CMDST_BAD_ARG : AL_CMDST_BUSY;
+      end else if (cmd_finish) begin
+        cmd_busy_q <= 1'b0;
+        cmd_done_q <= 1'b1;
+        cmd_code_q <= sad_cmd_status;
+      end
+    end
+  end
+
+  assign csr_cmd_valid = cmd_valid_q;
+  assign csr_cmd_op = cmd_op_q;
+  assign csr_cmd_dir = cmd_dir_q;
+  assign csr_cmd_index = cmd_index_q;
+  assign csr_cmd_salt = salt_q;
+  assign csr_cmd_spi = spi_q;
+  assign csr_cmd_src = tun_src_q;
+  assign csr_cmd_dst = tun_dst_q;
+  assign csr_cmd_mode = mode_q;
+  assign csr_cmd_seq = {seq_hi_q, seq_lo_q};
+
+  // An AES-128 key leaves the low half zero even if stale words remain in SA_KEY4-7
+  assign csr_cmd_key[AL_KEY_W-1:KEY_HALF] = {key_q[0], key_q[1], key_q[2], key_q[3]};
+  assign csr_cmd_key[KEY_HALF-1:0] = {key_q[4], key_q[5], key_q[6], key_q[7]}
+      & {KEY_HALF{mode_q[AL_MODE_AES256]}};
+
+  // Interrupt status, an event wins over a clearing write in the same cycle
+  wire [AL_IRQ_W-1:0] irq_event;
+  wire [AL_IRQ_W-1:0] irq_clear = (apb_write && (word_addr == AL_REG_IRQ_STATUS))
+      ? pwdata[AL_IRQ_W-1:0] : {AL_IRQ_W{1'b0}};
+
+  assign irq_event[AL_IRQ_CMD_DONE]   = cmd_finish || cmd_at_once;
+  assign irq_event[AL_IRQ_EXC_QUEUED] = csr_exc_queued;
+  assign irq_event[AL_IRQ_EXC_LOST]   = |csr_exc_lost;
+  assign irq_event[AL_IRQ_SA_EXPIRED] = sad_expired;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= {AL_IRQ_W{1'b0}};
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+    end
+  end
+
+  // irq stays low until initialization ends
+  assign irq = init_done_q && |(irq_status_q & irq_mask_q);
+
+  assign csr_init_done = init_done_q;
+  assign csr_ras_enable = ras_enable_q;
+  assign csr_ras_timeout = ras_timeout_q;
+  assign csr_ras_prescale = ras_prescale_q;
+
+endmodule
