@@ -478,6 +478,7 @@ n  Counter                  Counts
 10 OUT_DF
 11 OUT_LENGTH
 12 OUT_OPTIONS_POST         packets with inner options post-fragmented
+13 reserved                 reads as zero without error, also 14 and 15
 16 IN_RX_PKTS               black packets accepted
 17 IN_RX_BYTES              their ingress bytes
 18 IN_TX_PKTS               inner packets accepted for red out

@@ -66,8 +66,6 @@ module al_csr_apb (
   localparam [AL_APB_ADDR_W-1:STATS_REGION_LSB] STATS_REGION = AL_REG_STATS_BASE[AL_APB_ADDR_W-1:STATS_REGION_LSB];
   localparam STAT_HIGH_BIT = 2;
   localparam STAT_INDEX_LSB = 3;
-  localparam RESERVED_LO = AL_ST_OUT_OPTIONS_POST + 1;
-  localparam RESERVED_HI = AL_ST_IN_RX_PKTS - 1;
 
   input wire clk;
   input wire rst_n;
@@ -155,8 +153,7 @@ module al_csr_apb (
   wire in_stats = (word_addr[AL_APB_ADDR_W-1:STATS_REGION_LSB] == STATS_REGION);
   wire [AL_STAT_ID_W-1:0] stat_index = word_addr[STATS_REGION_LSB-1:STAT_INDEX_LSB];
   wire stat_high = word_addr[STAT_HIGH_BIT];
-  wire stat_exists = (stat_index < AL_NUM_STATS[AL_STAT_ID_W-1:0])
-      && !((stat_index >= RESERVED_LO[AL_STAT_ID_W-1:0]) && (stat_index <= RESERVED_HI[AL_STAT_ID_W-1:0]));
+  wire stat_exists = (stat_index < AL_NUM_STATS[AL_STAT_ID_W-1:0]);
   wire in_shadow = in_key || (word_addr == AL_REG_SA_SALT) || (word_addr == AL_REG_SA_SPI)
       || (word_addr == AL_REG_SA_TUN_SRC) || (word_addr == AL_REG_SA_TUN_DST)
       || (word_addr == AL_REG_SA_MODE) || (word_addr == AL_REG_SA_SEQ_LO)

@@ -567,8 +567,8 @@ bool test_registers(Env& env) {
     env.write(a, 0xffffffff, true);
   }
   for (int n = 13; n <= 15; n++) {
-    env.expect(env.read(kRegStats + 8 * n, true) == 0, "reserved counter low word");
-    env.expect(env.read(kRegStats + 8 * n + 4, true) == 0, "reserved counter high word");
+    env.expect(env.read(kRegStats + 8 * n, false) == 0, "reserved counter low word");
+    env.expect(env.read(kRegStats + 8 * n + 4, false) == 0, "reserved counter high word");
   }
   for (int n = 48; n < 64; n++) env.expect(env.read(kRegStats + 8 * n, true) == 0, "counter past 47");
 
