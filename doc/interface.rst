@@ -54,7 +54,7 @@ paddr              12    in     byte address, bits 1:0 ignored
 pwdata             32    in
 pstrb              4     in     ignored, every write is a whole word
 prdata             32    out
-pready             1     out    always high, no wait states
+pready             1     out    high from the second cycle after reset release
 pslverr            1     out
 irq                1     out    level, high while any unmasked status bit is set
 ================== ===== ====== =================================================
@@ -84,7 +84,10 @@ reset is released inside the block through a two-stage synchronizer. Every
 control register, statistic, queue and SA returns to its reset state: all
 512 SAs are invalid, every queue is empty, and counters are zero. The
 engine then clears its SA memories, which takes about 300 cycles, and sets
-``STATUS.INIT_DONE``. From that cycle on the stream inputs may accept
+``STATUS.INIT_DONE``. ``pready`` is low while the internal reset is still
+asserted, which lasts until the second rising clock edge after ``rst_n``
+rises, so an APB access in the first cycle after reset waits for it. From
+then on ``pready`` is always high and accesses have no wait states. From that cycle on the stream inputs may accept
 beats. APB accesses work normally during initialization, but an SA command
 written then completes at once with status BUSY. A packet that was in
 flight when reset was asserted is lost without being counted, because the
@@ -278,7 +281,10 @@ A delivered packet leaves on red out as the inner packet alone, with
 DEC_REPLAY_COMMIT describe one rule applied twice. A packet whose sequence
 number is made stale by another packet of the same SA while both are in
 flight is counted under either of the two, depending on their timing, and a
-testbench must accept both.
+testbench must accept both. With ESN on, the inferred high word depends on
+the top that the pre-check saw. A packet in flight while another packet of
+the same SA moves the top by more than the window can therefore be counted
+under DEC_ICV instead of one of the two, or the other way round.
 
 Anti-replay
 ~~~~~~~~~~~
@@ -347,7 +353,7 @@ Registers
 
 Registers are 32 bits at word addresses. Unlisted addresses read as zero and
 respond with ``pslverr``. Writes to read-only registers are ignored without
-error.
+error. Registers are read and written in the access phase of the transfer.
 
 =========== ================ ==== ===========================================================
 Address     Name             Type Contents
@@ -429,8 +435,10 @@ Code    Status       Meaning
                      changed
 ======= ============ ==================================================================
 
-A refused command changes nothing, so a rekey that is refused leaves the old
-SA running. An inbound install may reuse the SPI that the same SA had.
+When more than one status applies, the command gets the first of BUSY,
+BAD_ARG, NOT_VALID, DUP_SPI and TABLE_FULL. DELETE does not look at the
+shadow registers. A refused command changes nothing, so a rekey that is
+refused leaves the old SA running. An inbound install may reuse the SPI that the same SA had.
 
 Commands against traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -79,12 +79,13 @@ module al_csr_chk (
   assert property (p_setup_held)
   else $error("APB setup not followed by a stable access phase");
 
+  // pready is low only in the first cycle out of reset
   property p_ready;
-    @(posedge clk) disable iff (!rst_n) pready;
+    @(posedge clk) disable iff (!rst_n) !pready |-> !$past(rst_n);
   endproperty
   a_ready :
   assert property (p_ready)
-  else $error("pready low");
+  else $error("pready low after the first cycle out of reset");
 
   // One command outstanding, its payload steady until done
   logic cmd_out_q;

@@ -110,8 +110,14 @@ module al_csr_apb (
   wire [WORD_LSB-1:0] unused_byte_addr = paddr[WORD_LSB-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  reg apb_live_q;
+
+  // An access that starts while the reset is still being released waits in
+  // its access phase, and its read data is captured again each waiting cycle
   wire apb_setup = psel && !penable;
-  wire apb_access = psel && penable;
+  wire apb_waiting = psel && penable && !apb_live_q;
+  wire apb_capture = apb_setup || apb_waiting;
+  wire apb_access = psel && penable && apb_live_q;
   wire apb_write = apb_access && pwrite;
   wire [AL_APB_ADDR_W-1:0] word_addr = {paddr[AL_APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
 
@@ -212,7 +218,7 @@ module al_csr_apb (
       rdata_q <= {WORD_W{1'b0}};
       rd_error_q <= 1'b0;
       stat_hold_q <= {WORD_W{1'b0}};
-    end else if (apb_setup) begin
+    end else if (apb_capture) begin
       rdata_q <= pwrite ? {WORD_W{1'b0}} : rd_value;
       rd_error_q <= !rd_listed;
       if (!pwrite && in_stats && stat_exists && !stat_high) begin
@@ -221,8 +227,16 @@ module al_csr_apb (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_live_q <= 1'b0;
+    end else begin
+      apb_live_q <= 1'b1;
+    end
+  end
+
   assign prdata  = rdata_q;
-  assign pready  = 1'b1;
+  assign pready  = apb_live_q;
   assign pslverr = apb_access && (rd_error_q || write_refused);
 
   // Plain register writes
