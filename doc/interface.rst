@@ -202,10 +202,11 @@ the MTU once encapsulated is split into inner fragments with
 header with its own total length, MF, offset and checksum, and becomes its
 own ESP packet with its own sequence number and Identification. An inner
 packet that is already a fragment keeps its offset base, and its last piece
-keeps the original MF bit. An inner packet with DF set that needs
-fragmentation is dropped as OUT_DF. An inner packet with options that needs
-fragmentation is post-fragmented instead and counted in
-OUT_OPTIONS_POST.
+keeps the original MF bit. Such a packet with inner DF set is dropped as
+OUT_DF. An inner packet with options that needs fragmentation is
+post-fragmented instead and counted in OUT_OPTIONS_POST, and the outer DF
+rule of post-fragmentation applies to it. The fragment offset of a piece is
+kept to 13 bits, so it wraps past 8,191 units as the IPv4 field does.
 
 Outbound ordering
 ~~~~~~~~~~~~~~~~~

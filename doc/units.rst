@@ -80,15 +80,29 @@ Outbound path
 -------------
 
 Fetch (al_enc to al_sad)
-   al_enc asks for SA ``enc_ofetch_index`` and for ``enc_ofetch_count``
-   (1 to 10) sequence numbers and Identification values. The response
-   status is OK, INVALID or EXPIRED. With OK the response carries the whole
-   record and mode word, ``sad_orsp_seq`` is the first reserved sequence
-   number and ``sad_orsp_ident`` the first reserved Identification, and the
-   packet uses the next ``count - 1`` values of each as well. EXPIRED
-   reserves nothing; it is returned when the last number needed would pass
-   2^32 - 1 with ESN off or 2^64 - 1 with ESN on. Reservation is atomic, so
-   two fetches never get overlapping numbers.
+   al_enc asks for SA ``enc_ofetch_index`` and describes the inner packet
+   with its total length ``enc_ofetch_len``, ``enc_ofetch_ihl5`` (the
+   header is 20 bytes) and its DF bit ``enc_ofetch_df``. al_sad works out
+   how many sequence numbers and Identification values the packet needs,
+   because that depends on the SA's mode, which al_enc only learns from the
+   response. The count is the number of inner pieces when PREFRAG is set,
+   IHL is 5, DF is clear and the packet does not fit the MTU once
+   encapsulated, and 1 in every other case, so a packet dropped as OUT_DF
+   uses up exactly one number. With ``F = (MTU - 76) & ~7`` the number of
+   pieces is 1 plus the number of k from 1 to 9 with ``k * F < L - 20``,
+   and the MTU range keeps it at 10 or fewer. For example, a 1,500-byte
+   packet at MTU 1,024 has F = 944 and needs 2 numbers.
+
+   The response status is OK, INVALID or EXPIRED. With OK the response
+   carries the whole record and mode word, ``sad_orsp_count`` is the number
+   reserved, ``sad_orsp_seq`` is the first reserved sequence number and
+   ``sad_orsp_ident`` the first reserved Identification, and the packet uses
+   the next ``count - 1`` values of each as well. EXPIRED reserves nothing.
+   It is returned when the last number needed would pass 2^32 - 1 with ESN
+   off or 2^64 - 1 with ESN on, and for every later fetch of that SA until
+   it is installed again. The count is decided in the same fetch as the
+   reservation, and reservation is atomic, so two fetches never get
+   overlapping numbers.
 
 Job and stream into al_gcm (al_enc, and al_dec inbound)
    Job *i* describes stream packet *i* of the same direction. A stream

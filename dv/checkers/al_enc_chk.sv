@@ -11,9 +11,12 @@ module al_enc_chk (
     input logic csr_init_done,
     input logic enc_ofetch_valid,
     input logic [7:0] enc_ofetch_index,
-    input logic [3:0] enc_ofetch_count,
+    input logic [13:0] enc_ofetch_len,
+    input logic enc_ofetch_ihl5,
+    input logic enc_ofetch_df,
     input logic sad_ofetch_ready,
     input logic sad_orsp_valid,
+    input logic [3:0] sad_orsp_count,
     input logic enc_job_valid,
     input logic [255:0] enc_job_key,
     input logic enc_job_aes256,
@@ -63,7 +66,13 @@ module al_enc_chk (
     input logic [6:0] desc_wr_ptr,
     input logic [6:0] desc_rd_ptr,
     input logic [6:0] end_wr_ptr,
-    input logic [6:0] release_ptr
+    input logic [6:0] release_ptr,
+    input logic [3:0] setup_state,
+    input logic [3:0] setup_count,
+    input logic [3:0] setup_left,
+    input logic [13:0] setup_rest,
+    input logic [13:0] setup_piece_bytes,
+    input logic [3:0] read_holds
 );
 
   localparam int Slots = 64;
@@ -72,6 +81,8 @@ module al_enc_chk (
   localparam int MaxPadTrailer = 5;
   localparam int OuterHeaderBytes = 20;
   localparam int ExcMaxBeats = 11;
+  localparam int MaxPieces = 10;
+  localparam logic [3:0] StatePiece = 4'd6;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -86,7 +97,7 @@ module al_enc_chk (
   assert property (!csr_init_done |-> !s_red_tready);
   a_fetch_hold :
   assert property (enc_ofetch_valid && !sad_ofetch_ready |=> enc_ofetch_valid && $stable(
-      {enc_ofetch_index, enc_ofetch_count}
+      {enc_ofetch_index, enc_ofetch_len, enc_ofetch_ihl5, enc_ofetch_df}
   ));
   a_job_hold :
   assert property (enc_job_valid && !gcm_ojob_ready |=> enc_job_valid && $stable(
@@ -149,18 +160,19 @@ module al_enc_chk (
   a_len_push :
   assert property (len_push |-> len_ready);
 
-  // The last ESP beat leaves only with an ingress length from the reader
-  int lengths_held;
+  // The last ESP beat of an inner packet, and only that beat, carries its
+  // ingress length from the reader. Ingress lengths are never zero.
+  logic esp_final;
+  int   lengths_held;
+  assign esp_final = enc_esp_tvalid && enc_esp_tlast && (enc_esp_tuser[14:1] != 14'd0);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lengths_held <= 0;
-    else
-      lengths_held <= lengths_held + int'(enc_emit_len_pop) -
-          int'(enc_esp_tvalid && enc_esp_tlast && gcm_oin_tready);
+    else lengths_held <= lengths_held + int'(enc_emit_len_pop) - int'(esp_final && gcm_oin_tready);
   end
   a_len_held :
   assert property (lengths_held == 0 || lengths_held == 1);
   a_esp_last_len :
-  assert property (enc_esp_tvalid && enc_esp_tlast |-> lengths_held == 1);
+  assert property (esp_final |-> lengths_held == 1);
   a_len_carried :
   assert property (enc_emit_len_pop |=> enc_esp_tlast && enc_esp_tuser[14:1] == $past(
       enc_read_len
@@ -186,10 +198,35 @@ module al_enc_chk (
     end
   end
 
+  // Pieces: the reserved count matches the pieces posted, and each piece but
+  // the last is full
+  a_count_range :
+  assert property (sad_orsp_valid |-> sad_orsp_count >= 4'd1 && sad_orsp_count <= 4'(MaxPieces));
+  a_piece_full :
+  assert property (setup_state == StatePiece && setup_left != 4'd0 |-> setup_rest > setup_piece_bytes);
+  a_piece_last :
+  assert property (setup_state == StatePiece && setup_left == 4'd0 |->
+      setup_rest != 14'd0 && setup_rest <= setup_piece_bytes);
+  a_holds_done :
+  assert property (len_push |-> read_holds == 4'd0);
+  int pieces_posted;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pieces_posted <= 0;
+    end else if (enc_hdr_valid && frg_hdr_ready) begin
+      a_hdr_pieces :
+      assert (!enc_hdr_count || pieces_posted + 1 == int'(setup_count))
+      else $error("%0d pieces posted against %0d reserved", pieces_posted + 1, setup_count);
+      pieces_posted <= enc_hdr_count ? 0 : pieces_posted + 1;
+    end
+  end
+
   // Every ESP packet is 32 + text_len of its job, with one header each
   int unsigned job_text[$];
   int unsigned esp_lengths[$];
   int unsigned hdr_lengths[$];
+  bit esp_finals[$];
+  bit hdr_counts[$];
   int unsigned esp_bytes;
   int unsigned beat_bytes;
   int exc_beats;
@@ -206,6 +243,8 @@ module al_enc_chk (
       job_text.delete();
       esp_lengths.delete();
       hdr_lengths.delete();
+      esp_finals.delete();
+      hdr_counts.delete();
       esp_bytes <= 0;
       exc_beats <= 0;
     end else begin
@@ -213,7 +252,7 @@ module al_enc_chk (
       if (enc_hdr_valid && frg_hdr_ready) begin
         hdr_total = {18'd0, enc_hdr_data[21:16], enc_hdr_data[31:24]};
         hdr_lengths.push_back(hdr_total);
-        a_hdr_count : assert (enc_hdr_count);
+        hdr_counts.push_back(enc_hdr_count);
       end
       if (enc_esp_tvalid && gcm_oin_tready) begin
         esp_total = esp_bytes + beat_bytes;
@@ -222,7 +261,7 @@ module al_enc_chk (
           assert (job_text.size() > 0 && esp_total == job_text[0] + EspOverhead)
           else $error("ESP packet of %0d bytes against its job", esp_total);
           if (job_text.size() > 0) void'(job_text.pop_front());
-          if (!enc_esp_tuser[0]) begin
+          if (!enc_esp_tuser[0] && esp_final) begin
             a_esp_ingress :
             assert (int'(enc_esp_tuser[14:1]) + EspOverhead + MaxPadTrailer >= esp_total)
             else
@@ -233,6 +272,7 @@ module al_enc_chk (
               );
           end
           esp_lengths.push_back(esp_total);
+          esp_finals.push_back(esp_final);
           esp_bytes <= 0;
         end else begin
           esp_bytes <= esp_total;
@@ -243,8 +283,13 @@ module al_enc_chk (
         assert (hdr_lengths[0] == esp_lengths[0] + OuterHeaderBytes)
         else
           $error("header for %0d bytes against ESP packet of %0d", hdr_lengths[0], esp_lengths[0]);
+        a_hdr_final :
+        assert (hdr_counts[0] == esp_finals[0])
+        else $error("header count %0d against ESP final %0d", hdr_counts[0], esp_finals[0]);
         void'(esp_lengths.pop_front());
         void'(hdr_lengths.pop_front());
+        void'(esp_finals.pop_front());
+        void'(hdr_counts.pop_front());
       end
       a_hdr_skew : assert (esp_lengths.size() <= LengthSkew && hdr_lengths.size() <= LengthSkew);
       if (enc_exc_valid) begin
@@ -265,5 +310,11 @@ bind al_enc al_enc_chk u_al_enc_chk (
     .desc_wr_ptr(u_ingress.enc_in_desc_wr_ptr_q),
     .desc_rd_ptr(u_ingress.enc_in_desc_rd_ptr_q),
     .end_wr_ptr(u_ingress.enc_in_end_wr_ptr_q),
-    .release_ptr(u_ingress.enc_in_release_ptr_q)
+    .release_ptr(u_ingress.enc_in_release_ptr_q),
+    .setup_state(u_setup.enc_setup_state_q),
+    .setup_count(u_setup.enc_setup_count_q),
+    .setup_left(u_setup.enc_setup_left_q),
+    .setup_rest(u_setup.enc_setup_rest_q),
+    .setup_piece_bytes(u_setup.enc_setup_piece_bytes_q),
+    .read_holds(u_read.enc_read_holds)
 );

@@ -8,11 +8,16 @@ module al_sad_chk (
     input logic sad_init_done,
     input logic enc_ofetch_valid,
     input logic [7:0] enc_ofetch_index,
-    input logic [3:0] enc_ofetch_count,
+    input logic [13:0] enc_ofetch_len,
+    input logic enc_ofetch_ihl5,
+    input logic enc_ofetch_df,
     input logic sad_ofetch_ready,
     input logic sad_orsp_valid,
     input logic [1:0] sad_orsp_status,
     input logic [63:0] sad_orsp_seq,
+    input logic mode_prefrag,
+    input logic [13:0] mode_mtu,
+    input logic [3:0] sad_orsp_count,
     input logic sad_h_valid,
     input logic [255:0] sad_h_key,
     input logic sad_h_aes256,
@@ -66,6 +71,11 @@ module al_sad_chk (
   localparam logic [2:0] STATUS_BUSY = 3'd1;
   localparam logic [1:0] OP_INSTALL = 2'd1;
   localparam logic [1:0] FETCH_OK = 2'd0;
+  localparam logic [1:0] FETCH_INVALID = 2'd1;
+  localparam int MaxPieces = 10;
+  localparam int PrefragOverhead = 76;
+  localparam int OuterOverhead = 54;
+  localparam int InnerHeader = 20;
 
   logic fetch_pend_q;
   logic lookup_pend_q;
@@ -73,7 +83,9 @@ module al_sad_chk (
   logic h_pend_q;
   logic cmd_pend_q;
   logic [7:0] fetch_index_q;
-  logic [3:0] fetch_count_q;
+  logic [13:0] fetch_len_q;
+  logic fetch_ihl5_q;
+  logic fetch_df_q;
   logic [255:0] seq_seen_q;
   logic [64:0] seq_free_q[256];
   logic [163:0] spi_shadow_q[256];
@@ -112,7 +124,11 @@ module al_sad_chk (
     enc_ofetch_valid && !sad_ofetch_ready |=> enc_ofetch_valid && $stable(
       enc_ofetch_index
   ) && $stable(
-      enc_ofetch_count
+      enc_ofetch_len
+  ) && $stable(
+      enc_ofetch_ihl5
+  ) && $stable(
+      enc_ofetch_df
   ));
   a_lookup_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,9 +167,24 @@ module al_sad_chk (
   ) && $stable(
       csr_cmd_seq
   ));
+  // The reserved count is the number of inner pieces, written here with a divide
+  function automatic int pieces_needed(int len, bit ihl5, bit df, bit prefrag, int mtu);
+    int piece;
+    int pad;
+    piece = (mtu - PrefragOverhead) & ~7;
+    pad   = (2 - len) & 3;
+    if (!prefrag || !ihl5 || df || len + pad + OuterOverhead <= mtu || piece <= 0) return 1;
+    return (len - InnerHeader + piece - 1) / piece;
+  endfunction
+
   a_fetch_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    enc_ofetch_valid |-> enc_ofetch_count >= 4'd1 && enc_ofetch_count <= 4'd10);
+    sad_orsp_valid |-> sad_orsp_count >= 4'd1 && sad_orsp_count <= 4'(MaxPieces));
+  a_fetch_pieces :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sad_orsp_valid && sad_orsp_status != FETCH_INVALID |-> int'(sad_orsp_count) == pieces_needed(
+      int'(fetch_len_q), fetch_ihl5_q, fetch_df_q, mode_prefrag, int'(mode_mtu)
+  ));
 
   // One request outstanding per port, and no response without one
   a_fetch_single :
@@ -208,7 +239,9 @@ module al_sad_chk (
   always_ff @(posedge clk) begin
     if (fetch_accept) begin
       fetch_index_q <= enc_ofetch_index;
-      fetch_count_q <= enc_ofetch_count;
+      fetch_len_q <= enc_ofetch_len;
+      fetch_ihl5_q <= enc_ofetch_ihl5;
+      fetch_df_q <= enc_ofetch_df;
     end
   end
 
@@ -218,7 +251,7 @@ module al_sad_chk (
     end else begin
       if (sad_orsp_valid && sad_orsp_status == FETCH_OK) begin
         seq_seen_q[fetch_index_q] <= 1'b1;
-        seq_free_q[fetch_index_q] <= {1'b0, sad_orsp_seq} + 65'(fetch_count_q);
+        seq_free_q[fetch_index_q] <= {1'b0, sad_orsp_seq} + 65'(sad_orsp_count);
       end
       if (sad_cmd_done && sad_cmd_status == STATUS_OK && csr_cmd_op == OP_INSTALL && !csr_cmd_dir) begin
         seq_seen_q[csr_cmd_index] <= 1'b0;
@@ -279,11 +312,16 @@ bind al_sad al_sad_chk u_sad_chk (
     .sad_init_done(sad_init_done),
     .enc_ofetch_valid(enc_ofetch_valid),
     .enc_ofetch_index(enc_ofetch_index),
-    .enc_ofetch_count(enc_ofetch_count),
+    .enc_ofetch_len(enc_ofetch_len),
+    .enc_ofetch_ihl5(enc_ofetch_ihl5),
+    .enc_ofetch_df(enc_ofetch_df),
     .sad_ofetch_ready(sad_ofetch_ready),
     .sad_orsp_valid(sad_orsp_valid),
     .sad_orsp_status(sad_orsp_status),
     .sad_orsp_seq(sad_orsp_seq),
+    .mode_prefrag(sad_orsp_mode[2]),
+    .mode_mtu(sad_orsp_mode[29:16]),
+    .sad_orsp_count(sad_orsp_count),
     .sad_h_valid(sad_h_valid),
     .sad_h_key(sad_h_key),
     .sad_h_aes256(sad_h_aes256),

@@ -508,14 +508,16 @@ OutboundResult Model::red_in(const Bytes& stream, uint8_t index) {
   bool prefragment = false;
   bool options_post = false;
   if (!fits) {
-    if (mode.prefrag && v.df)
+    if (mode.prefrag && v.header_bytes == kIpHeaderBytes) {
+      if (v.df)
+        df_drop = true;
+      else
+        prefragment = true;
+    } else if (outer_df) {
       df_drop = true;
-    else if (mode.prefrag && v.header_bytes == kIpHeaderBytes)
-      prefragment = true;
-    else if (outer_df)
-      df_drop = true;
-    else
+    } else {
       options_post = mode.prefrag;
+    }
   }
 
   // Only a pre-fragmented packet asks for more than one number. A packet

@@ -2,9 +2,10 @@
 //
 // Red packets are written into the ingress FIFO and parsed there, a setup stage
 // fetches each packet's SA and decides its fate ahead of the stream, and the
-// reader and emitter turn the FIFO contents into ESP packets for al_gcm. The
-// ingress write side takes clk alone, so it can move to the free-running clock
-// when the rest of the unit is gated.
+// reader and emitter turn the FIFO contents into ESP packets for al_gcm, one
+// per inner piece when the SA pre-fragments. The ingress write side takes clk
+// alone, so it can move to the free-running clock when the rest of the unit is
+// gated.
 module al_enc (
     clk,
     rst_n,
@@ -17,7 +18,9 @@ module al_enc (
     csr_init_done,
     enc_ofetch_valid,
     enc_ofetch_index,
-    enc_ofetch_count,
+    enc_ofetch_len,
+    enc_ofetch_ihl5,
+    enc_ofetch_df,
     sad_ofetch_ready,
     sad_orsp_valid,
     sad_orsp_status,
@@ -30,6 +33,7 @@ module al_enc (
     sad_orsp_mode,
     sad_orsp_seq,
     sad_orsp_ident,
+    sad_orsp_count,
     enc_job_valid,
     enc_job_key,
     enc_job_aes256,
@@ -81,7 +85,9 @@ module al_enc (
   input wire csr_init_done;
   output wire enc_ofetch_valid;
   output wire [AL_SA_W-1:0] enc_ofetch_index;
-  output wire [AL_RESERVE_W-1:0] enc_ofetch_count;
+  output wire [AL_LEN_W-1:0] enc_ofetch_len;
+  output wire enc_ofetch_ihl5;
+  output wire enc_ofetch_df;
   input wire sad_ofetch_ready;
   input wire sad_orsp_valid;
   input wire [AL_OFST_W-1:0] sad_orsp_status;
@@ -94,6 +100,7 @@ module al_enc (
   input wire [AL_MODE_W-1:0] sad_orsp_mode;
   input wire [AL_SEQ_W-1:0] sad_orsp_seq;
   input wire [AL_IDENT_W-1:0] sad_orsp_ident;
+  input wire [AL_RESERVE_W-1:0] sad_orsp_count;
   output wire enc_job_valid;
   output wire [AL_KEY_W-1:0] enc_job_key;
   output wire enc_job_aes256;
@@ -131,6 +138,8 @@ module al_enc (
   localparam SLOT_W = 6;
   localparam BEAT_W = AL_LEN_W - 2;
   localparam PAD_W = 2;
+  localparam FRAG_W = 16;
+  localparam HDR_SUM_W = 19;
 
   // Ingress to setup and reader
   wire enc_in_data_valid;
@@ -145,6 +154,8 @@ module al_enc (
   wire enc_in_desc_options;
   wire enc_in_desc_malformed;
   wire enc_in_desc_oversize;
+  wire [FRAG_W-1:0] enc_in_desc_frag;
+  wire [HDR_SUM_W-1:0] enc_in_desc_sum;
   wire enc_setup_desc_pop;
   wire enc_in_end_valid;
   wire [AL_LEN_W-1:0] enc_in_end_len;
@@ -166,6 +177,9 @@ module al_enc (
   wire [32-1:0] enc_setup_rplan_spi;
   wire [AL_LEN_W-1:0] enc_setup_rplan_len;
   wire [BEAT_W-1:0] enc_setup_rplan_beats;
+  wire [AL_RESERVE_W-1:0] enc_setup_rplan_holds;
+  wire [BEAT_W-1:0] enc_setup_rplan_gap;
+  wire [BEAT_W-1:0] enc_setup_rplan_step;
   wire enc_read_rplan_pop;
   wire enc_setup_eplan_valid;
   wire [32-1:0] enc_setup_eplan_spi;
@@ -174,6 +188,11 @@ module al_enc (
   wire [PAD_W-1:0] enc_setup_eplan_pad;
   wire [BEAT_W-1:0] enc_setup_eplan_last_beat;
   wire enc_setup_eplan_half;
+  wire enc_setup_eplan_split;
+  wire enc_setup_eplan_first;
+  wire enc_setup_eplan_final;
+  wire [FRAG_W-1:0] enc_setup_eplan_frag;
+  wire [FRAG_W-1:0] enc_setup_eplan_csum;
   wire enc_emit_eplan_pop;
 
   // Reader to emitter
@@ -211,6 +230,8 @@ module al_enc (
       .enc_in_desc_options(enc_in_desc_options),
       .enc_in_desc_malformed(enc_in_desc_malformed),
       .enc_in_desc_oversize(enc_in_desc_oversize),
+      .enc_in_desc_frag(enc_in_desc_frag),
+      .enc_in_desc_sum(enc_in_desc_sum),
       .enc_setup_desc_pop(enc_setup_desc_pop),
       .enc_in_end_valid(enc_in_end_valid),
       .enc_in_end_len(enc_in_end_len),
@@ -233,10 +254,14 @@ module al_enc (
       .enc_in_desc_options(enc_in_desc_options),
       .enc_in_desc_malformed(enc_in_desc_malformed),
       .enc_in_desc_oversize(enc_in_desc_oversize),
+      .enc_in_desc_frag(enc_in_desc_frag),
+      .enc_in_desc_sum(enc_in_desc_sum),
       .enc_setup_desc_pop(enc_setup_desc_pop),
       .enc_ofetch_valid(enc_ofetch_valid),
       .enc_ofetch_index(enc_ofetch_index),
-      .enc_ofetch_count(enc_ofetch_count),
+      .enc_ofetch_len(enc_ofetch_len),
+      .enc_ofetch_ihl5(enc_ofetch_ihl5),
+      .enc_ofetch_df(enc_ofetch_df),
       .sad_ofetch_ready(sad_ofetch_ready),
       .sad_orsp_valid(sad_orsp_valid),
       .sad_orsp_status(sad_orsp_status),
@@ -249,6 +274,7 @@ module al_enc (
       .sad_orsp_mode(sad_orsp_mode),
       .sad_orsp_seq(sad_orsp_seq),
       .sad_orsp_ident(sad_orsp_ident),
+      .sad_orsp_count(sad_orsp_count),
       .enc_job_valid(enc_job_valid),
       .enc_job_key(enc_job_key),
       .enc_job_aes256(enc_job_aes256),
@@ -273,6 +299,9 @@ module al_enc (
       .enc_setup_rplan_spi(enc_setup_rplan_spi),
       .enc_setup_rplan_len(enc_setup_rplan_len),
       .enc_setup_rplan_beats(enc_setup_rplan_beats),
+      .enc_setup_rplan_holds(enc_setup_rplan_holds),
+      .enc_setup_rplan_gap(enc_setup_rplan_gap),
+      .enc_setup_rplan_step(enc_setup_rplan_step),
       .enc_read_rplan_pop(enc_read_rplan_pop),
       .enc_setup_eplan_valid(enc_setup_eplan_valid),
       .enc_setup_eplan_spi(enc_setup_eplan_spi),
@@ -281,6 +310,11 @@ module al_enc (
       .enc_setup_eplan_pad(enc_setup_eplan_pad),
       .enc_setup_eplan_last_beat(enc_setup_eplan_last_beat),
       .enc_setup_eplan_half(enc_setup_eplan_half),
+      .enc_setup_eplan_split(enc_setup_eplan_split),
+      .enc_setup_eplan_first(enc_setup_eplan_first),
+      .enc_setup_eplan_final(enc_setup_eplan_final),
+      .enc_setup_eplan_frag(enc_setup_eplan_frag),
+      .enc_setup_eplan_csum(enc_setup_eplan_csum),
       .enc_emit_eplan_pop(enc_emit_eplan_pop),
       .enc_stat_note_valid(enc_stat_note_valid),
       .enc_stat_note_id(enc_stat_note_id)
@@ -298,6 +332,9 @@ module al_enc (
       .enc_setup_rplan_spi(enc_setup_rplan_spi),
       .enc_setup_rplan_len(enc_setup_rplan_len),
       .enc_setup_rplan_beats(enc_setup_rplan_beats),
+      .enc_setup_rplan_holds(enc_setup_rplan_holds),
+      .enc_setup_rplan_gap(enc_setup_rplan_gap),
+      .enc_setup_rplan_step(enc_setup_rplan_step),
       .enc_read_rplan_pop(enc_read_rplan_pop),
       .enc_in_data_valid(enc_in_data_valid),
       .enc_in_data(enc_in_data),
@@ -335,6 +372,11 @@ module al_enc (
       .enc_setup_eplan_pad(enc_setup_eplan_pad),
       .enc_setup_eplan_last_beat(enc_setup_eplan_last_beat),
       .enc_setup_eplan_half(enc_setup_eplan_half),
+      .enc_setup_eplan_split(enc_setup_eplan_split),
+      .enc_setup_eplan_first(enc_setup_eplan_first),
+      .enc_setup_eplan_final(enc_setup_eplan_final),
+      .enc_setup_eplan_frag(enc_setup_eplan_frag),
+      .enc_setup_eplan_csum(enc_setup_eplan_csum),
       .enc_emit_eplan_pop(enc_emit_eplan_pop),
       .enc_read_inner_valid(enc_read_inner_valid),
       .enc_read_inner_data(enc_read_inner_data),

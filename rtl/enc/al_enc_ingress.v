@@ -31,6 +31,8 @@ module al_enc_ingress (
     enc_in_desc_options,
     enc_in_desc_malformed,
     enc_in_desc_oversize,
+    enc_in_desc_frag,
+    enc_in_desc_sum,
     enc_setup_desc_pop,
     enc_in_end_valid,
     enc_in_end_len,
@@ -64,6 +66,15 @@ module al_enc_ingress (
   localparam TOTAL_HI_LSB = 16;
   localparam TOTAL_LO_LSB = 24;
   localparam DF_BIT = 54;
+  localparam FRAG_HI_LSB = 48;
+  localparam FRAG_LO_LSB = 56;
+  localparam FRAG_W = 16;
+
+  // Header words that pieces copy unchanged, by beat and word, for IHL 5:
+  // all but total length, flags and offset, and the checksum.
+  localparam HDR_SUM_W = 19;
+  localparam FIXED_BEATS = 3;
+  localparam [FIXED_BEATS*WORDS_PER_BEAT-1:0] FIXED_WORDS = 12'h3D5;
 
   input wire wclk;
   input wire rclk;
@@ -89,6 +100,8 @@ module al_enc_ingress (
   output wire enc_in_desc_options;
   output wire enc_in_desc_malformed;
   output wire enc_in_desc_oversize;
+  output wire [FRAG_W-1:0] enc_in_desc_frag;
+  output wire [HDR_SUM_W-1:0] enc_in_desc_sum;
   input wire enc_setup_desc_pop;
   output wire enc_in_end_valid;
   output wire [AL_LEN_W-1:0] enc_in_end_len;
@@ -215,6 +228,8 @@ module al_enc_ingress (
   reg [7:0] enc_in_tos_q;
   reg [WORD_W-1:0] enc_in_total_q;
   reg enc_in_df_q;
+  reg [FRAG_W-1:0] enc_in_frag_q;
+  reg [HDR_SUM_W-1:0] enc_in_fixed_q;
   reg [AL_SA_W-1:0] enc_in_sa_q;
   reg [AL_LEN_W-1:0] enc_in_bytes_q;
   reg [SUM_W-1:0] enc_in_sum_q;
@@ -252,6 +267,25 @@ module al_enc_ingress (
 
   assign enc_in_s1_sum = (enc_in_s1_first_q ? {SUM_W{1'b0}} : enc_in_sum_q) + enc_in_beat_sum;
 
+  // Sum of the unchanging header words, from which each piece gets its checksum
+  reg [HDR_SUM_W-1:0] enc_in_beat_fixed;
+  wire [HDR_SUM_W-1:0] enc_in_s1_fixed;
+  integer fixed_word;
+
+  always @(*) begin
+    enc_in_beat_fixed = {HDR_SUM_W{1'b0}};
+    for (fixed_word = 0; fixed_word < WORDS_PER_BEAT; fixed_word = fixed_word + 1) begin
+      if ((enc_in_s1_beat_q < FIXED_BEATS[BEAT_W-1:0]) &&
+          FIXED_WORDS[{enc_in_s1_beat_q[1:0], fixed_word[1:0]}]) begin
+        enc_in_beat_fixed = enc_in_beat_fixed + {{(HDR_SUM_W - WORD_W) {1'b0}},
+            enc_in_s1_data_q[WORD_W*fixed_word+:8], enc_in_s1_data_q[WORD_W*fixed_word+8+:8]};
+      end
+    end
+  end
+
+  assign enc_in_s1_fixed = (enc_in_s1_first_q ? {HDR_SUM_W{1'b0}} : enc_in_fixed_q) +
+      enc_in_beat_fixed;
+
   // Header end beat, or tlast if earlier
   assign enc_in_hdr_end_beat = enc_in_s1_ihl[3:1] - {2'd0, !enc_in_s1_ihl[0]};
   assign enc_in_s1_hdr_end = enc_in_s1_valid_q && !enc_in_hdr_done_q &&
@@ -276,12 +310,14 @@ module al_enc_ingress (
     if (enc_in_s1_valid_q) begin
       enc_in_bytes_q <= enc_in_s1_bytes;
       enc_in_sum_q   <= enc_in_s1_sum;
+      enc_in_fixed_q <= enc_in_s1_fixed;
       if (enc_in_s1_first_q) begin
         enc_in_version_q <= enc_in_s1_data_q[VERSION_LSB+:IHL_W];
         enc_in_ihl_q <= enc_in_s1_data_q[IHL_W-1:0];
         enc_in_tos_q <= enc_in_s1_data_q[TOS_LSB+:8];
         enc_in_total_q <= enc_in_s1_total;
         enc_in_df_q <= enc_in_s1_data_q[DF_BIT];
+        enc_in_frag_q <= {enc_in_s1_data_q[FRAG_HI_LSB+:8], enc_in_s1_data_q[FRAG_LO_LSB+:8]};
         enc_in_sa_q <= enc_in_s1_user_q;
       end
     end
@@ -320,6 +356,8 @@ module al_enc_ingress (
   reg [AL_LEN_W-1:0] enc_in_desc_len_mem[0:SLOTS-1];
   reg [7:0] enc_in_desc_tos_mem[0:SLOTS-1];
   reg [3:0] enc_in_desc_flags_mem[0:SLOTS-1];
+  reg [FRAG_W-1:0] enc_in_desc_frag_mem[0:SLOTS-1];
+  reg [HDR_SUM_W-1:0] enc_in_desc_sum_mem[0:SLOTS-1];
   wire [3:0] enc_in_desc_flags;
 
   always @(posedge wclk or negedge rst_n) begin
@@ -338,6 +376,8 @@ module al_enc_ingress (
       enc_in_desc_flags_mem[enc_in_desc_wr_ptr_q[SLOT_W-1:0]] <= {
         enc_in_df_q, (enc_in_ihl_q != IHL_MIN), enc_in_s2_malformed, enc_in_s2_oversize
       };
+      enc_in_desc_frag_mem[enc_in_desc_wr_ptr_q[SLOT_W-1:0]] <= enc_in_frag_q;
+      enc_in_desc_sum_mem[enc_in_desc_wr_ptr_q[SLOT_W-1:0]] <= enc_in_fixed_q;
     end
   end
 
@@ -354,6 +394,8 @@ module al_enc_ingress (
   assign enc_in_desc_len = enc_in_desc_len_mem[enc_in_desc_rd_ptr_q[SLOT_W-1:0]];
   assign enc_in_desc_tos = enc_in_desc_tos_mem[enc_in_desc_rd_ptr_q[SLOT_W-1:0]];
   assign enc_in_desc_flags = enc_in_desc_flags_mem[enc_in_desc_rd_ptr_q[SLOT_W-1:0]];
+  assign enc_in_desc_frag = enc_in_desc_frag_mem[enc_in_desc_rd_ptr_q[SLOT_W-1:0]];
+  assign enc_in_desc_sum = enc_in_desc_sum_mem[enc_in_desc_rd_ptr_q[SLOT_W-1:0]];
   assign enc_in_desc_df = enc_in_desc_flags[3];
   assign enc_in_desc_options = enc_in_desc_flags[2];
   assign enc_in_desc_malformed = enc_in_desc_flags[1];

@@ -6,7 +6,8 @@
 // red tlast has been read, the ingress length goes to the emitter, which holds
 // the packet's last ESP beat for it. A dropped packet is discarded to its
 // tlast, and for DF and expiry its first 64 bytes are kept for the exception
-// report that follows.
+// report that follows. The beat that holds a boundary between two inner
+// pieces belongs to both, so it is passed twice and popped the second time.
 module al_enc_read (
     clk,
     rst_n,
@@ -18,6 +19,9 @@ module al_enc_read (
     enc_setup_rplan_spi,
     enc_setup_rplan_len,
     enc_setup_rplan_beats,
+    enc_setup_rplan_holds,
+    enc_setup_rplan_gap,
+    enc_setup_rplan_step,
     enc_read_rplan_pop,
     enc_in_data_valid,
     enc_in_data,
@@ -74,6 +78,9 @@ module al_enc_read (
   input wire [32-1:0] enc_setup_rplan_spi;
   input wire [AL_LEN_W-1:0] enc_setup_rplan_len;
   input wire [BEAT_W-1:0] enc_setup_rplan_beats;
+  input wire [AL_RESERVE_W-1:0] enc_setup_rplan_holds;
+  input wire [BEAT_W-1:0] enc_setup_rplan_gap;
+  input wire [BEAT_W-1:0] enc_setup_rplan_step;
   output wire enc_read_rplan_pop;
   input wire enc_in_data_valid;
   input wire [AL_DATA_W-1:0] enc_in_data;
@@ -103,6 +110,13 @@ module al_enc_read (
   reg [BEAT_W-1:0] enc_read_inner_q;
   reg enc_read_tail_q;
   reg enc_read_exc_busy_q;
+  reg enc_read_fresh_q;
+  reg [AL_RESERVE_W-1:0] enc_read_holds_q;
+  reg [BEAT_W-1:0] enc_read_gap_q;
+  wire [AL_RESERVE_W-1:0] enc_read_holds;
+  wire [BEAT_W-1:0] enc_read_gap;
+  wire enc_read_hold;
+  wire enc_read_hold_push;
   wire enc_read_active;
   wire enc_read_accepted;
   wire enc_read_is_tail;
@@ -128,11 +142,21 @@ module al_enc_read (
   assign enc_read_beat_ours = enc_in_data_valid && !enc_read_tail_q &&
       (enc_in_end_valid || (enc_read_beats_q < enc_in_open_beats));
   assign enc_read_want_inner = enc_read_accepted && (enc_read_inner_q != enc_setup_rplan_beats);
+
+  // Piece boundaries, counted in inner pushes from the plan's first gap
+  assign enc_read_holds = enc_read_fresh_q ? enc_setup_rplan_holds : enc_read_holds_q;
+  assign enc_read_gap = enc_read_fresh_q ? enc_setup_rplan_gap : enc_read_gap_q;
+  assign enc_read_hold = (enc_read_holds != {AL_RESERVE_W{1'b0}}) &&
+      (enc_read_gap == {BEAT_W{1'b0}});
+
   assign enc_read_fire = enc_read_active && enc_read_beat_ours &&
-      (!enc_read_want_inner || enc_read_inner_ready);
+      (!enc_read_want_inner || enc_read_inner_ready) && !(enc_read_want_inner && enc_read_hold);
+  assign enc_read_hold_push = enc_read_active && enc_read_beat_ours && enc_read_want_inner &&
+      enc_read_hold && enc_read_inner_ready;
   assign enc_read_fill = enc_read_active && enc_read_want_inner && enc_read_tail_q &&
       enc_read_inner_ready;
-  assign enc_read_push = (enc_read_fire && enc_read_want_inner) || enc_read_fill;
+  assign enc_read_push = (enc_read_fire && enc_read_want_inner) || enc_read_fill ||
+      enc_read_hold_push;
   assign enc_read_inner_done = !enc_read_want_inner ||
       (enc_read_push && ((enc_read_inner_q + 1'b1) == enc_setup_rplan_beats));
   assign enc_read_done = enc_read_active && enc_read_inner_done &&
@@ -159,6 +183,25 @@ module al_enc_read (
       end
       if (enc_read_push) begin
         enc_read_inner_q <= enc_read_inner_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_read_fresh_q <= 1'b1;
+      enc_read_holds_q <= {AL_RESERVE_W{1'b0}};
+      enc_read_gap_q   <= {BEAT_W{1'b0}};
+    end else if (enc_read_done) begin
+      enc_read_fresh_q <= 1'b1;
+    end else if (enc_read_push) begin
+      enc_read_fresh_q <= 1'b0;
+      if (enc_read_hold) begin
+        enc_read_holds_q <= enc_read_holds - 1'b1;
+        enc_read_gap_q   <= enc_setup_rplan_step;
+      end else begin
+        enc_read_holds_q <= enc_read_holds;
+        enc_read_gap_q   <= enc_read_gap - 1'b1;
       end
     end
   end

@@ -16,6 +16,7 @@ localparam AL_MAX_DATAGRAM = 9472;
 localparam AL_MTU_MIN = 1024;
 localparam AL_MTU_MAX = 9198;
 localparam AL_IPV4_HDR_BYTES = 20;
+localparam AL_FRAG_UNIT_BYTES = 8;
 
 // ESP layout at the start of an ESP packet (SPI, sequence, IV)
 localparam AL_ESP_HDR_BYTES = 16;
@@ -37,6 +38,11 @@ localparam AL_KEY_W = 256;
 localparam AL_BLOCK_W = 128;
 localparam AL_REPLAY_WIN = 256;
 localparam AL_RESERVE_W = 4;
+
+// Inner pre-fragmentation. A full piece carries (MTU - 76) & ~7 payload bytes,
+// and the MTU range allows at most 10 pieces of a 9,198-byte packet.
+localparam AL_PREFRAG_OVERHEAD = 76;
+localparam AL_MAX_PIECES = 10;
 
 // SA mode word, same layout as the SA_MODE register
 localparam AL_MODE_W = 32;

@@ -6,7 +6,9 @@ module al_sad (
     sad_expired,
     enc_ofetch_valid,
     enc_ofetch_index,
-    enc_ofetch_count,
+    enc_ofetch_len,
+    enc_ofetch_ihl5,
+    enc_ofetch_df,
     sad_ofetch_ready,
     sad_orsp_valid,
     sad_orsp_status,
@@ -19,6 +21,7 @@ module al_sad (
     sad_orsp_mode,
     sad_orsp_seq,
     sad_orsp_ident,
+    sad_orsp_count,
     sad_h_valid,
     sad_h_key,
     sad_h_aes256,
@@ -73,7 +76,9 @@ module al_sad (
   output wire sad_expired;
   input wire enc_ofetch_valid;
   input wire [AL_SA_W-1:0] enc_ofetch_index;
-  input wire [AL_RESERVE_W-1:0] enc_ofetch_count;
+  input wire [AL_LEN_W-1:0] enc_ofetch_len;
+  input wire enc_ofetch_ihl5;
+  input wire enc_ofetch_df;
   output wire sad_ofetch_ready;
   output wire sad_orsp_valid;
   output wire [AL_OFST_W-1:0] sad_orsp_status;
@@ -86,6 +91,7 @@ module al_sad (
   output wire [AL_MODE_W-1:0] sad_orsp_mode;
   output wire [AL_SEQ_W-1:0] sad_orsp_seq;
   output wire [AL_IDENT_W-1:0] sad_orsp_ident;
+  output wire [AL_RESERVE_W-1:0] sad_orsp_count;
   output wire sad_h_valid;
   output wire [AL_KEY_W-1:0] sad_h_key;
   output wire sad_h_aes256;
@@ -262,7 +268,9 @@ module al_sad (
       .rst_n           (rst_n),
       .enc_ofetch_valid(enc_ofetch_valid),
       .enc_ofetch_index(enc_ofetch_index),
-      .enc_ofetch_count(enc_ofetch_count),
+      .enc_ofetch_len  (enc_ofetch_len),
+      .enc_ofetch_ihl5 (enc_ofetch_ihl5),
+      .enc_ofetch_df   (enc_ofetch_df),
       .sad_ofetch_ready(sad_ofetch_ready),
       .sad_orsp_valid  (sad_orsp_valid),
       .sad_orsp_status (sad_orsp_status),
@@ -275,6 +283,7 @@ module al_sad (
       .sad_orsp_mode   (sad_orsp_mode),
       .sad_orsp_seq    (sad_orsp_seq),
       .sad_orsp_ident  (sad_orsp_ident),
+      .sad_orsp_count  (sad_orsp_count),
       .sad_expired     (sad_expired),
       .out_hold        (out_hold),
       .out_busy        (out_busy),

@@ -2,17 +2,21 @@
 //
 // A fetch reads the eight record words of its SA one per cycle, starting in
 // the accept cycle, and reads the mode word, the sequence number and the
-// Identification counter at the same time. Two cycles later it checks the
-// reservation against the ESN limit and writes the advanced sequence number
-// and Identification back, and the response leaves in phase 9 once the last
-// record word is in. Commands reach the RAMs through the maintenance port
-// while fetches are held off.
+// Identification counter at the same time. The next three phases work out how
+// many numbers the packet needs, which is its number of inner pieces when the
+// SA pre-fragments and one otherwise. Phase 5 checks the reservation against
+// the ESN limit and writes the advanced sequence number and Identification
+// back, and the response leaves in phase 9 once the last record word is in.
+// Commands reach the RAMs through the maintenance port while fetches are held
+// off.
 module al_sad_out (
     clk,
     rst_n,
     enc_ofetch_valid,
     enc_ofetch_index,
-    enc_ofetch_count,
+    enc_ofetch_len,
+    enc_ofetch_ihl5,
+    enc_ofetch_df,
     sad_ofetch_ready,
     sad_orsp_valid,
     sad_orsp_status,
@@ -25,6 +29,7 @@ module al_sad_out (
     sad_orsp_mode,
     sad_orsp_seq,
     sad_orsp_ident,
+    sad_orsp_count,
     sad_expired,
     out_hold,
     out_busy,
@@ -55,12 +60,23 @@ module al_sad_out (
   localparam REC_W = WORDS_PER_SA * WORD_W;
   localparam MODE_ROW_W = 48;
   localparam FIELD_W = 32;
+  localparam MTU_MSB = AL_MODE_MTU_LSB + AL_LEN_W - 1;
+  localparam PAD_W = 2;
+  localparam ESP_OVERHEAD = AL_ESP_HDR_BYTES + AL_ESP_TRAILER_BYTES + AL_ICV_BYTES;
+  localparam OUTER_OVERHEAD = AL_IPV4_HDR_BYTES + ESP_OVERHEAD;
+  localparam OUTER_W = AL_LEN_W + 1;
+  localparam MULTIPLES = AL_MAX_PIECES - 1;
+  localparam MULTIPLE_W = AL_LEN_W + 4;
+  localparam [AL_LEN_W-1:0] PIECE_MASK = ~(AL_FRAG_UNIT_BYTES[AL_LEN_W-1:0] - 1'b1);
 
   // Fetch phases
   localparam PHASE_W = 4;
   localparam PH_IDLE = 4'd0;
   localparam PH_CAPTURE = 4'd1;
-  localparam PH_RESERVE = 4'd2;
+  localparam PH_SIZE = 4'd2;
+  localparam PH_COMPARE = 4'd3;
+  localparam PH_TALLY = 4'd4;
+  localparam PH_RESERVE = 4'd5;
   localparam PH_LAST_READ = 4'd7;
   localparam PH_RESPOND = 4'd9;
 
@@ -68,7 +84,9 @@ module al_sad_out (
   input wire rst_n;
   input wire enc_ofetch_valid;
   input wire [AL_SA_W-1:0] enc_ofetch_index;
-  input wire [AL_RESERVE_W-1:0] enc_ofetch_count;
+  input wire [AL_LEN_W-1:0] enc_ofetch_len;
+  input wire enc_ofetch_ihl5;
+  input wire enc_ofetch_df;
   output wire sad_ofetch_ready;
   output wire sad_orsp_valid;
   output wire [AL_OFST_W-1:0] sad_orsp_status;
@@ -81,6 +99,7 @@ module al_sad_out (
   output wire [AL_MODE_W-1:0] sad_orsp_mode;
   output wire [AL_SEQ_W-1:0] sad_orsp_seq;
   output wire [AL_IDENT_W-1:0] sad_orsp_ident;
+  output wire [AL_RESERVE_W-1:0] sad_orsp_count;
   output wire sad_expired;
   input wire out_hold;
   output wire out_busy;
@@ -102,6 +121,12 @@ module al_sad_out (
   reg [AL_SA_W-1:0] index_q;
   reg [AL_RESERVE_W-1:0] count_q;
   reg [AL_RESERVE_W-1:0] count_less_q;
+  reg splittable_q;
+  reg [OUTER_W-1:0] outer_len_q;
+  reg [AL_LEN_W-1:0] payload_q;
+  reg split_q;
+  reg [AL_LEN_W-1:0] piece_q;
+  reg [MULTIPLES-1:0] more_q;
   reg [AL_SEQ_W-1:0] seq_q;
   reg [AL_IDENT_W-1:0] ident_q;
   reg [AL_MODE_W-1:0] mode_q;
@@ -158,11 +183,76 @@ module al_sad_out (
     end
   end
 
+  // Packet facts, with the encapsulated length of the whole packet
+  wire [PAD_W-1:0] fetch_pad;
+
+  assign fetch_pad = AL_ESP_TRAILER_BYTES[PAD_W-1:0] - enc_ofetch_len[PAD_W-1:0];
+
   always @(posedge clk) begin
     if (accept) begin
       index_q <= enc_ofetch_index;
-      count_q <= enc_ofetch_count;
-      count_less_q <= enc_ofetch_count - 1'b1;
+      splittable_q <= enc_ofetch_ihl5 && !enc_ofetch_df;
+      outer_len_q <= {1'b0, enc_ofetch_len} +
+          {{(OUTER_W - PAD_W) {1'b0}}, fetch_pad} + OUTER_OVERHEAD[OUTER_W-1:0];
+      payload_q <= enc_ofetch_len - AL_IPV4_HDR_BYTES[AL_LEN_W-1:0];
+    end
+  end
+
+  // Number of pieces, 1 + the count of k in 1..9 with k * piece < payload.
+  // The MTU range keeps a 9,198-byte packet within ten pieces, so nine
+  // multiples replace the divide.
+  wire [AL_LEN_W-1:0] mode_mtu;
+  wire [MULTIPLES-1:0] more_now;
+  reg [AL_RESERVE_W-1:0] more_count;
+  integer bit_index;
+
+  assign mode_mtu = mode_q[MTU_MSB:AL_MODE_MTU_LSB];
+
+  always @(posedge clk) begin
+    if (phase_q == PH_SIZE) begin
+      split_q <= mode_q[AL_MODE_PREFRAG] && splittable_q && (outer_len_q > {1'b0, mode_mtu});
+      piece_q <= (mode_mtu - AL_PREFRAG_OVERHEAD[AL_LEN_W-1:0]) & PIECE_MASK;
+    end
+    if (phase_q == PH_COMPARE) begin
+      more_q <= more_now;
+    end
+  end
+
+  // Each multiple is one shifted copy plus or minus one more (7 is 8 - 1),
+  // so one adder sits in front of each comparator.
+  wire [MULTIPLE_W-1:0] piece_wide;
+
+  assign piece_wide = {{(MULTIPLE_W - AL_LEN_W) {1'b0}}, piece_q};
+
+  genvar m;
+  generate
+    for (m = 1; m <= MULTIPLES; m = m + 1) begin : g_multiple
+      localparam integer TOP_SHIFT = (m >= 7) ? 3 : (m >= 4) ? 2 : (m >= 2) ? 1 : 0;
+      localparam integer REST = m - (1 << TOP_SHIFT);
+      wire [MULTIPLE_W-1:0] multiple;
+
+      if (REST < 0) begin : g_less
+        assign multiple = (piece_wide << TOP_SHIFT) - piece_wide;
+      end else if (REST == 0) begin : g_power
+        assign multiple = piece_wide << TOP_SHIFT;
+      end else begin : g_more
+        assign multiple = (piece_wide << TOP_SHIFT) + (piece_wide << (REST - 1));
+      end
+      assign more_now[m-1] = (multiple < {{(MULTIPLE_W - AL_LEN_W) {1'b0}}, payload_q});
+    end
+  endgenerate
+
+  always @(*) begin
+    more_count = {AL_RESERVE_W{1'b0}};
+    for (bit_index = 0; bit_index < MULTIPLES; bit_index = bit_index + 1) begin
+      more_count = more_count + {{(AL_RESERVE_W - 1) {1'b0}}, more_q[bit_index]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase_q == PH_TALLY) begin
+      count_less_q <= split_q ? more_count : {AL_RESERVE_W{1'b0}};
+      count_q <= split_q ? more_count + 1'b1 : {{(AL_RESERVE_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -318,5 +408,6 @@ module al_sad_out (
   assign sad_orsp_mode = mode_q;
   assign sad_orsp_seq = seq_q;
   assign sad_orsp_ident = ident_q;
+  assign sad_orsp_count = count_q;
 
 endmodule

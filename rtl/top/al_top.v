@@ -98,7 +98,9 @@ module al_top (
   wire sad_expired;
   wire enc_ofetch_valid;
   wire [AL_SA_W-1:0] enc_ofetch_index;
-  wire [AL_RESERVE_W-1:0] enc_ofetch_count;
+  wire [AL_LEN_W-1:0] enc_ofetch_len;
+  wire enc_ofetch_ihl5;
+  wire enc_ofetch_df;
   wire sad_ofetch_ready;
   wire sad_orsp_valid;
   wire [AL_OFST_W-1:0] sad_orsp_status;
@@ -111,6 +113,7 @@ module al_top (
   wire [AL_MODE_W-1:0] sad_orsp_mode;
   wire [AL_SEQ_W-1:0] sad_orsp_seq;
   wire [AL_IDENT_W-1:0] sad_orsp_ident;
+  wire [AL_RESERVE_W-1:0] sad_orsp_count;
   wire enc_job_valid;
   wire [AL_KEY_W-1:0] enc_job_key;
   wire enc_job_aes256;
@@ -266,7 +269,9 @@ module al_top (
       .csr_init_done(csr_init_done),
       .enc_ofetch_valid(enc_ofetch_valid),
       .enc_ofetch_index(enc_ofetch_index),
-      .enc_ofetch_count(enc_ofetch_count),
+      .enc_ofetch_len(enc_ofetch_len),
+      .enc_ofetch_ihl5(enc_ofetch_ihl5),
+      .enc_ofetch_df(enc_ofetch_df),
       .sad_ofetch_ready(sad_ofetch_ready),
       .sad_orsp_valid(sad_orsp_valid),
       .sad_orsp_status(sad_orsp_status),
@@ -279,6 +284,7 @@ module al_top (
       .sad_orsp_mode(sad_orsp_mode),
       .sad_orsp_seq(sad_orsp_seq),
       .sad_orsp_ident(sad_orsp_ident),
+      .sad_orsp_count(sad_orsp_count),
       .enc_job_valid(enc_job_valid),
       .enc_job_key(enc_job_key),
       .enc_job_aes256(enc_job_aes256),
@@ -410,7 +416,9 @@ module al_top (
       .sad_expired(sad_expired),
       .enc_ofetch_valid(enc_ofetch_valid),
       .enc_ofetch_index(enc_ofetch_index),
-      .enc_ofetch_count(enc_ofetch_count),
+      .enc_ofetch_len(enc_ofetch_len),
+      .enc_ofetch_ihl5(enc_ofetch_ihl5),
+      .enc_ofetch_df(enc_ofetch_df),
       .sad_ofetch_ready(sad_ofetch_ready),
       .sad_orsp_valid(sad_orsp_valid),
       .sad_orsp_status(sad_orsp_status),
@@ -423,6 +431,7 @@ module al_top (
       .sad_orsp_mode(sad_orsp_mode),
       .sad_orsp_seq(sad_orsp_seq),
       .sad_orsp_ident(sad_orsp_ident),
+      .sad_orsp_count(sad_orsp_count),
       .sad_h_valid(sad_h_valid),
       .sad_h_key(sad_h_key),
       .sad_h_aes256(sad_h_aes256),

@@ -31,6 +31,8 @@ constexpr int kStatusOk = 0;
 constexpr int kStatusInvalid = 1;
 constexpr int kStatusExpired = 2;
 constexpr int kMaxStream = 16383;
+constexpr int kPrefragOverhead = 76;
+constexpr int kMaxPieces = 10;
 
 struct Sa {
   bool valid = false;
@@ -48,19 +50,34 @@ struct Sa {
   int mtu = 1500;
   uint64_t seq = 0;
   bool exhausted = false;  // ESN on and 2^64 - 1 already sent
+  bool stopped = false;    // a fetch was refused as expired
   uint16_t ident = 0;
 
   uint32_t mode() const {
     return (aes256 ? 1u : 0u) | (esn ? 2u : 0u) | (prefrag ? 4u : 0u) | (uint32_t(df & 3) << 3) |
            (uint32_t(ttl & 0xff) << 8) | (uint32_t(mtu & 0x3fff) << 16);
   }
-  bool expired() const { return exhausted || (!esn && seq > 0xffffffffull); }
-  void advance() {
-    if (seq == ~0ull) {
-      exhausted = true;
+  // The last of count numbers must stay within 2^32 - 1, or 2^64 - 1 with ESN
+  bool expired(int count) const {
+    unsigned __int128 last = (unsigned __int128)seq + unsigned(count) - 1;
+    unsigned __int128 limit = esn ? (unsigned __int128)(~0ull) : 0xffffffffull;
+    return stopped || exhausted || last > limit;
+  }
+  void advance(int count) {
+    for (int i = 0; i < count; i++) {
+      if (seq == ~0ull) exhausted = true;
+      seq++;
+      ident++;
     }
-    seq++;
-    ident++;
+  }
+  int piece_bytes() const { return (mtu - kPrefragOverhead) & ~7; }
+
+  // Inner pieces of a packet of total length L, one when it is not split
+  int pieces(int L, int ihl, bool inner_df) const {
+    const int P = (2 - L) & 3;
+    const bool too_big = L + P + 54 > mtu;
+    if (!prefrag || ihl != 5 || inner_df || !too_big) return 1;
+    return (L - 20 + piece_bytes() - 1) / piece_bytes();
   }
 };
 
@@ -74,13 +91,22 @@ struct ExpEsp {
   Bytes data;
   std::vector<bool> care;
   int mark_beat;  // first beat with the abort bit set, or -1
-  int ingress;    // -1 when the packet is aborted
+  int ingress;    // -1 when the packet is aborted, 0 on a piece before the last
+  bool final;     // last ESP packet of its inner packet
   uint64_t red_index;
 };
 
 struct ExpHdr {
   Bytes data;
   int mtu;
+  bool count;
+};
+
+struct ExpFetch {
+  int sa;
+  int len;
+  bool ihl5;
+  bool df;
 };
 
 struct ExpDrop {
@@ -136,6 +162,8 @@ class Bench {
   uint64_t drops_seen = 0;
   uint64_t reports_seen = 0;
   uint64_t headers_seen = 0;
+  uint64_t split_packets = 0;
+  uint64_t pieces_expected = 0;
 
   std::mt19937& rng() { return rng_; }
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
@@ -168,6 +196,7 @@ class Bench {
     exp_drop_.clear();
     exp_exc_.clear();
     exp_note_.clear();
+    exp_fetch_.clear();
     red_queue.clear();
     red_active_ = false;
     red_sent_ = 0;
@@ -200,16 +229,19 @@ class Bench {
       exp_drop_.push_back({kOutOversize, ingress});
       return;
     }
+    const int L = total;
+    const int P = (2 - L) & 3;
+    const int outer = L + P + 54;
+    const bool inner_df = (s[6] & 0x40) != 0;
+    exp_fetch_.push_back({sa_index, L, ihl == 5, inner_df});
     Sa& sa = ref_sas_[sa_index];
     if (!sa.valid) {
       exp_drop_.push_back({kOutSaInvalid, ingress});
       return;
     }
-    const int L = total;
-    const int P = (2 - L) & 3;
-    const int outer = L + P + 54;
-    const bool inner_df = (s[6] & 0x40) != 0;
-    if (sa.expired()) {
+    const int count = sa.pieces(L, ihl, inner_df);
+    if (sa.expired(count)) {
+      sa.stopped = true;
       exp_drop_.push_back({kOutSaExpired, ingress});
       push_exc(kOutSaExpired, sa_index, sa, L, s);
       return;
@@ -217,7 +249,7 @@ class Bench {
     // The fetch reserves the numbers before the DF rule can be applied
     const uint64_t seq = sa.seq;
     const uint16_t ident = sa.ident;
-    sa.advance();
+    sa.advance(count);
     bool outer_df = sa.df == 1 || (sa.df == 0 && inner_df);
     bool too_big = outer > sa.mtu;
     bool df_drop = too_big && ((sa.prefrag && ihl == 5) ? inner_df : outer_df);
@@ -227,6 +259,67 @@ class Bench {
       return;
     }
     if (sa.prefrag && ihl > 5 && too_big) exp_note_.push_back(kOutOptionsPost);
+    if (ingress < L) exp_drop_.push_back({kOutLength, ingress});
+    if (count == 1) {
+      Bytes inner(s.begin(), s.begin() + std::min(ingress, L));
+      inner.resize(L, 0);
+      const int mark = ingress < L ? 2 + (ingress - 1) / 8 : -1;
+      add_esp(sa, seq, ident, outer_df, inner, ingress, mark, ingress < L ? -1 : ingress, true,
+              red_index);
+      return;
+    }
+
+    // Pre-fragmentation: piece k carries inner bytes 20 + k * F on
+    split_packets++;
+    const int F = sa.piece_bytes();
+    const int step = F / 8;
+    const int flags = (s[6] << 8) | s[7];
+    const int tail = ingress < L ? (ingress - 1) / 8 : -1;
+    int prev_end = -1;
+    for (int k = 0; k < count; k++) {
+      const bool last = k == count - 1;
+      const int start = 20 + k * F;
+      const int payload = last ? L - start : F;
+      const int Lk = 20 + payload;
+      Bytes inner(Lk, 0);
+      std::copy(s.begin(), s.begin() + 20, inner.begin());
+      for (int i = 0; i < payload && start + i < ingress; i++) inner[20 + i] = s[start + i];
+      const int frag = (flags & 0xc000) | ((!last || (flags & 0x2000)) ? 0x2000 : 0) |
+                       (((flags & 0x1fff) + k * step) & 0x1fff);
+      inner[2] = uint8_t(Lk >> 8);
+      inner[3] = uint8_t(Lk);
+      inner[6] = uint8_t(frag >> 8);
+      inner[7] = uint8_t(frag);
+      inner[10] = 0;
+      inner[11] = 0;
+      const uint16_t c = ip_checksum(inner.data(), 20);
+      inner[10] = uint8_t(c >> 8);
+      inner[11] = uint8_t(c);
+
+      // Red beats this piece reads: its first one is the last of the piece before
+      const int end = last ? (L + 7) / 8 - 1 : 2 + (k + 1) * step;
+      int mark = -1;
+      if (tail >= 0 && tail <= prev_end) {
+        mark = 0;
+      } else if (tail >= 0 && tail <= end) {
+        mark = k == 0 ? 2 + tail : 4 + tail - (2 + k * step);
+      }
+      prev_end = end;
+      const int clean = std::max(0, std::min(payload, ingress - start)) + 20;
+      const int piece_ingress = last ? (ingress < L ? -1 : ingress) : 0;
+      add_esp(sa, seq + uint64_t(k), uint16_t(ident + k), outer_df, inner, clean, mark,
+              piece_ingress, last, red_index);
+    }
+  }
+
+  // One ESP packet, its job and its outer header; bytes of inner from clean on
+  // are filler that the bench does not check
+  void add_esp(const Sa& sa, uint64_t seq, uint16_t ident, bool outer_df, const Bytes& inner,
+               int clean, int mark, int ingress, bool final, uint64_t red_index) {
+    const int L = int(inner.size());
+    const int P = (2 - L) & 3;
+    const int outer = L + P + 54;
+    pieces_expected++;
     exp_jobs_.push_back({sa, seq, L + P + 2});
 
     ExpEsp e;
@@ -237,8 +330,8 @@ class Bench {
     for (int i = 0; i < 4; i++) e.data[4 + i] = uint8_t(seq >> (24 - 8 * i));
     for (int i = 0; i < 8; i++) e.data[8 + i] = uint8_t(seq >> (56 - 8 * i));
     for (int i = 0; i < L; i++) {
-      if (i < ingress) {
-        e.data[16 + i] = s[i];
+      if (i < clean) {
+        e.data[16 + i] = inner[i];
       } else {
         e.care[16 + i] = false;
       }
@@ -246,16 +339,16 @@ class Bench {
     for (int i = 0; i < P; i++) e.data[16 + L + i] = uint8_t(i + 1);
     e.data[16 + L + P] = uint8_t(P);
     e.data[16 + L + P + 1] = 4;
-    e.mark_beat = ingress < L ? 2 + (ingress - 1) / 8 : -1;
-    e.ingress = ingress < L ? -1 : ingress;
+    e.mark_beat = mark;
+    e.ingress = ingress;
+    e.final = final;
     e.red_index = red_index;
     exp_esp_.push_back(e);
-    if (ingress < L) exp_drop_.push_back({kOutLength, ingress});
 
     ExpHdr h;
     h.data.assign(20, 0);
     h.data[0] = 0x45;
-    h.data[1] = s[1];
+    h.data[1] = inner[1];
     h.data[2] = uint8_t(outer >> 8);
     h.data[3] = uint8_t(outer);
     h.data[4] = uint8_t(ident >> 8);
@@ -269,6 +362,7 @@ class Bench {
     h.data[10] = uint8_t(c >> 8);
     h.data[11] = uint8_t(c);
     h.mtu = sa.mtu;
+    h.count = final;
     exp_hdr_.push_back(h);
   }
 
@@ -298,7 +392,7 @@ class Bench {
   bool idle() const {
     return red_queue.empty() && !red_active_ && exp_jobs_.empty() && exp_esp_.empty() &&
            exp_hdr_.empty() && exp_drop_.empty() && exp_exc_.empty() && exp_rx_.empty() &&
-           exp_note_.empty();
+           exp_note_.empty() && exp_fetch_.empty();
   }
 
   bool run_until_idle(uint64_t limit) {
@@ -357,8 +451,8 @@ class Bench {
     bool red_end = red_fire && t->s_red_tlast;
     if (t->s_red_tvalid && !t->s_red_tready) red_stall_cycles++;
     bool fetch_fire = t->enc_ofetch_valid && t->sad_ofetch_ready;
-    uint8_t fetch_index = t->enc_ofetch_index;
-    int fetch_count = t->enc_ofetch_count;
+    const ExpFetch fetch_args{t->enc_ofetch_index, int(t->enc_ofetch_len),
+                              bool(t->enc_ofetch_ihl5), bool(t->enc_ofetch_df)};
     bool job_fire = t->enc_job_valid && t->gcm_ojob_ready;
     if (job_fire) check_job();
     bool esp_fire = t->enc_esp_tvalid && t->gcm_oin_tready;
@@ -391,9 +485,17 @@ class Bench {
     }
     if (fetch_fire) {
       if (fetch_busy_) fail("second fetch while one is outstanding");
-      if (fetch_count != 1) fail("fetch count is not 1");
+      if (exp_fetch_.empty()) {
+        fail("unexpected fetch");
+      } else {
+        const ExpFetch& e = exp_fetch_.front();
+        if (e.sa != fetch_args.sa || e.len != fetch_args.len || e.ihl5 != fetch_args.ihl5 ||
+            e.df != fetch_args.df)
+          fail("fetch index, length, IHL or DF");
+        exp_fetch_.pop_front();
+      }
       fetch_busy_ = true;
-      pending_rsp_.push_back(make_response(fetch_index));
+      pending_rsp_.push_back(make_response(fetch_args));
     }
   }
 
@@ -401,6 +503,7 @@ class Bench {
   struct Response {
     uint64_t due;
     int status;
+    int count;
     Sa sa;
   };
 
@@ -427,6 +530,7 @@ class Bench {
     t->s_red_tuser = 0;
     t->sad_ofetch_ready = 0;
     t->sad_orsp_valid = 0;
+    t->sad_orsp_count = 1;
     t->gcm_ojob_ready = 0;
     t->gcm_oin_tready = 0;
     t->frg_hdr_ready = 0;
@@ -448,19 +552,23 @@ class Bench {
     t->s_red_tvalid = 1;
   }
 
-  Response make_response(uint8_t index) {
-    Sa& sa = sas_[index];
+  // The SA store's side of a fetch, with the count from the fetch fields
+  Response make_response(const ExpFetch& f) {
+    Sa& sa = sas_[f.sa];
     Response r;
     r.due = cycle + fetch_latency + (fetch_jitter ? range(0, fetch_jitter) : 0);
     if (!pending_rsp_.empty() && r.due <= pending_rsp_.back().due) r.due = pending_rsp_.back().due + 1;
     r.sa = sa;
+    r.count = sa.pieces(f.len, f.ihl5 ? 5 : 6, f.df);
     if (!sa.valid) {
       r.status = kStatusInvalid;
-    } else if (sa.expired()) {
+      r.count = 1;
+    } else if (sa.expired(r.count)) {
       r.status = kStatusExpired;
+      sa.stopped = true;
     } else {
       r.status = kStatusOk;
-      sa.advance();
+      sa.advance(r.count);
     }
     return r;
   }
@@ -497,6 +605,7 @@ class Bench {
     t->sad_orsp_mode = r.sa.mode();
     t->sad_orsp_seq = r.sa.seq;
     t->sad_orsp_ident = r.sa.ident;
+    t->sad_orsp_count = r.count;
     fetch_busy_ = false;
   }
 
@@ -539,7 +648,7 @@ class Bench {
         std::snprintf(msg, sizeof msg, "ESP ingress length %d, expected %d", ingress, e.ingress);
         fail(msg);
       }
-      if (red_tlasts_ <= e.red_index) fail("last ESP beat before the red tlast");
+      if (e.final && red_tlasts_ <= e.red_index) fail("last ESP beat before the red tlast");
     }
     int n = 0;
     for (int i = 0; i < 8; i++) n += (t->enc_esp_tkeep >> i) & 1;
@@ -588,7 +697,7 @@ class Bench {
       }
     }
     if (int(t->enc_hdr_mtu) != e.mtu) fail("header MTU");
-    if (!t->enc_hdr_count) fail("header count");
+    if (bool(t->enc_hdr_count) != e.count) fail("header count");
     headers_seen++;
     exp_hdr_.pop_front();
   }
@@ -674,6 +783,7 @@ class Bench {
   std::deque<ExpDrop> exp_drop_;
   std::deque<ExpExc> exp_exc_;
   std::deque<int> exp_note_;
+  std::deque<ExpFetch> exp_fetch_;
   std::deque<Response> pending_rsp_;
   uint64_t jobs_taken_ = 0;
   bool fetch_busy_ = false;
@@ -695,6 +805,8 @@ struct InnerSpec {
   int extra = 0;       // bytes after the total length
   int cut = -1;        // stream length when short, -1 for whole
   int corrupt = 0;     // 0 none, 1 version, 2 IHL below 5, 3 checksum, 4 total below IHL*4
+  bool mf = false;
+  int offset = -1;     // fragment offset in 8-byte units, -1 for random
 };
 
 Bytes make_inner(std::mt19937& rng, const InnerSpec& spec) {
@@ -705,7 +817,11 @@ Bytes make_inner(std::mt19937& rng, const InnerSpec& spec) {
   p[0] = uint8_t(0x40 | (spec.ihl & 15));
   p[2] = uint8_t(spec.total >> 8);
   p[3] = uint8_t(spec.total);
-  p[6] = uint8_t((spec.df ? 0x40 : 0) | (p[6] & 0x1f));
+  p[6] = uint8_t((spec.df ? 0x40 : 0) | (spec.mf ? 0x20 : 0) | (p[6] & 0x1f));
+  if (spec.offset >= 0) {
+    p[6] = uint8_t((p[6] & 0xe0) | ((spec.offset >> 8) & 0x1f));
+    p[7] = uint8_t(spec.offset);
+  }
   p[8] = 64;
   p[9] = 17;
   if (spec.corrupt == 1) p[0] = uint8_t(0x60 | (spec.ihl & 15));
@@ -1048,6 +1164,208 @@ bool test_reset(uint32_t seed) {
   return b.errors == 0;
 }
 
+// Pre-fragmentation sizes around every piece boundary and the fit limit
+bool test_prefrag(uint32_t seed) {
+  Bench b(seed);
+  auto& rng = b.rng();
+  const int mtus[] = {1024, 1492, 1500, 9198, 1024 + int(rng() % 8175), 1024 + int(rng() % 8175),
+                      1024 + int(rng() % 8175), 1024 + int(rng() % 8175)};
+  for (int i = 0; i < 8; i++) b.sas_[30 + i] = make_sa(rng, i & 1, (i >> 1) & 1, i % 3, mtus[i], true);
+  b.sync_reference();
+  b.reset();
+  int sent = 0;
+  for (int i = 0; i < 8; i++) {
+    const Sa& sa = b.sas_[30 + i];
+    const int F = sa.piece_bytes();
+    std::vector<int> sizes = {20, 21, 22, 23, 24, 46, 100, kMaxInner - 3, kMaxInner - 2, kMaxInner - 1,
+                              kMaxInner};
+    for (int d = -60; d <= -48; d++) sizes.push_back(sa.mtu + d);
+    for (int k = 1; k < kMaxPieces; k++)
+      for (int d = -3; d <= 9; d++) sizes.push_back(20 + k * F + d);
+    for (int n = 0; n < 12; n++) sizes.push_back(20 + int(rng() % (kMaxInner - 19)));
+    for (int size : sizes) {
+      if (size < 20 || size > kMaxInner) continue;
+      InnerSpec s;
+      s.total = size;
+      int pick = int(rng() % 16);
+      s.mf = pick & 1;
+      s.offset = pick < 4 ? 0 : pick < 8 ? int(rng() % 64) : pick < 12 ? int(rng() % 8192) : -1;
+      s.df = rng() % 12 == 0;
+      if (rng() % 12 == 0) s.ihl = 6 + int(rng() % 3);
+      if (s.total < s.ihl * 4) s.total = s.ihl * 4;
+      if (rng() % 6 == 0) s.extra = int(rng() % 30);
+      b.send(make_inner(rng, s), uint8_t(30 + i));
+      sent++;
+    }
+    b.esp_ready_prob = (i & 2) ? 0.6 : 1.0;
+    b.job_ready_prob = (i & 4) ? 0.4 : 1.0;
+    b.hdr_ready_prob = (i & 1) ? 0.5 : 1.0;
+    if (!b.run_until_idle(4000000)) break;
+  }
+  std::printf("  %d packets, %llu split into %llu ESP packets, %llu cycles\n", sent,
+              (unsigned long long)b.split_packets, (unsigned long long)b.esp_packets,
+              (unsigned long long)b.cycle);
+  return b.errors == 0;
+}
+
+// Short streams that end in every piece, at and around the boundary beats
+bool test_prefrag_short(uint32_t seed) {
+  Bench b(seed);
+  auto& rng = b.rng();
+  b.sas_[50] = make_sa(rng, true, false, 2, 1024, true);
+  b.sas_[51] = make_sa(rng, false, true, 1, 1492, true);
+  b.sync_reference();
+  b.reset();
+  int sent = 0;
+  for (int sa : {50, 51}) {
+    const int F = b.sas_[sa].piece_bytes();
+    for (int total : {kMaxInner, 3000, 20 + 2 * F + 1}) {
+      const int count = b.sas_[sa].pieces(total, 5, false);
+      std::vector<int> cuts = {20, 21, 24, 27, 28, 29};
+      for (int k = 1; k < count; k++)
+        for (int d = -9; d <= 9; d++) cuts.push_back(20 + k * F + d);
+      for (int k = 0; k < count; k++) cuts.push_back(20 + k * F + 1 + int(rng() % F));
+      cuts.push_back(total - 1);
+      for (int cut : cuts) {
+        if (cut < 20 || cut >= total) continue;
+        InnerSpec s;
+        s.total = total;
+        s.cut = cut;
+        s.mf = rng() & 1;
+        b.send(make_inner(rng, s), uint8_t(sa));
+        InnerSpec whole;
+        whole.total = 20 + int(rng() % 3000);
+        b.send(make_inner(rng, whole), uint8_t(sa));
+        sent += 2;
+      }
+      b.esp_ready_prob = b.esp_ready_prob < 1.0 ? 1.0 : 0.5;
+      b.red_valid_prob = b.red_valid_prob < 1.0 ? 1.0 : 0.7;
+      if (!b.run_until_idle(4000000)) break;
+    }
+  }
+  std::printf("  %d packets, %llu split, %llu ESP packets\n", sent,
+              (unsigned long long)b.split_packets, (unsigned long long)b.esp_packets);
+  return b.errors == 0;
+}
+
+// Sequence limits where the pieces do not all fit, and DF at the limit
+bool test_prefrag_limits(uint32_t seed) {
+  Bench b(seed);
+  auto& rng = b.rng();
+  for (int i = 0; i < 6; i++) b.sas_[40 + i] = make_sa(rng, true, i >= 2 && i < 4, 2, 1024, true);
+  b.sas_[40].seq = 0xffffffffull - 2;
+  b.sas_[41].seq = 0xffffffffull - 1;
+  b.sas_[42].seq = ~0ull - 3;
+  b.sas_[43].seq = ~0ull - 2;
+  b.sas_[44].seq = 0xffffffffull;
+  b.sas_[45].seq = 0xffffffffull - 9;
+  b.sync_reference();
+  b.reset();
+  const int F = b.sas_[40].piece_bytes();
+  auto packet = [&](int pieces, bool df = false) {
+    InnerSpec s;
+    s.total = pieces == 1 ? 200 : 20 + (pieces - 1) * F + 1 + int(rng() % F);
+    if (s.total > kMaxInner) s.total = kMaxInner;
+    s.df = df;
+    return make_inner(rng, s);
+  };
+  b.send(packet(3), 40);
+  b.send(packet(1), 40);
+  b.send(packet(3), 41);
+  b.send(packet(1), 41);
+  b.send(packet(4), 42);
+  b.send(packet(1), 42);
+  b.send(packet(10), 43);
+  b.send(packet(1), 43);
+  b.send(packet(10, true), 44);
+  b.send(packet(1), 44);
+  b.send(packet(10), 45);
+  b.send(packet(1), 45);
+  b.run_until_idle(400000);
+  std::printf("  %llu ESP packets, %llu drops, %llu reports\n", (unsigned long long)b.esp_packets,
+              (unsigned long long)b.drops_seen, (unsigned long long)b.reports_seen);
+  return b.errors == 0;
+}
+
+// Random pre-fragmented traffic with backpressure everywhere
+bool test_prefrag_random(uint32_t seed) {
+  Bench b(seed);
+  auto& rng = b.rng();
+  for (int i = 0; i < 12; i++) {
+    int mtu = i < 3 ? (i == 0 ? 1024 : i == 1 ? 1492 : 1500) : 1024 + int(rng() % 8175);
+    b.sas_[60 + i] = make_sa(rng, rng() & 1, rng() & 1, int(rng() % 3), mtu, i < 10);
+  }
+  b.sas_[70].esn = false;
+  b.sas_[70].seq = 0xffffffffull - 40;
+  b.sync_reference();
+  b.reset();
+  b.red_valid_prob = 0.7;
+  b.fetch_ready_prob = 0.6;
+  b.fetch_jitter = 5;
+  b.job_ready_prob = 0.5;
+  b.esp_ready_prob = 0.7;
+  b.hdr_ready_prob = 0.5;
+  for (int i = 0; i < 500; i++) {
+    InnerSpec s;
+    int r = int(rng() % 100);
+    s.total = r < 20 ? 20 + int(rng() % 200) : r < 50 ? 900 + int(rng() % 1200) : 20 + int(rng() % 9179);
+    if (rng() % 10 == 0) s.ihl = 6 + int(rng() % 10);
+    if (s.total < s.ihl * 4) s.total = s.ihl * 4;
+    s.df = rng() % 8 == 0;
+    s.mf = rng() & 1;
+    if (rng() % 4 == 0) s.offset = 0;
+    if (rng() % 4 == 0) s.extra = int(rng() % 40);
+    if (rng() % 10 == 0) s.cut = s.ihl * 4 + int(rng() % (s.total - s.ihl * 4 + 1));
+    b.send(make_inner(rng, s), uint8_t(60 + rng() % 12));
+  }
+  b.run_until_idle(8000000);
+  std::printf("  %llu cycles, %llu split into %llu ESP packets in all, %llu drops, %llu reports\n",
+              (unsigned long long)b.cycle, (unsigned long long)b.split_packets,
+              (unsigned long long)b.esp_packets, (unsigned long long)b.drops_seen,
+              (unsigned long long)b.reports_seen);
+  return b.errors == 0;
+}
+
+// 1500-byte packets pre-fragmented at MTU 1,024 and 1,492, at 2.5 Gb/s and back to back
+bool test_prefrag_rate(uint32_t seed) {
+  bool ok = true;
+  for (int mtu : {1024, 1492}) {
+    Bench b(seed);
+    b.sas_[2] = make_sa(b.rng(), true, true, 2, mtu, true);
+    b.sync_reference();
+    b.reset();
+    const int count = 200;
+    for (int i = 0; i < count; i++) {
+      InnerSpec s;
+      s.total = 1500;
+      b.send(make_inner(b.rng(), s), 2, uint64_t(i) * 1538 * 8 * 80 / 2500 + 20);
+    }
+    b.run_until_idle(400000);
+    std::printf("  MTU %d, 1518-byte frames at 2.5 Gb/s: %llu red stall cycles, %llu ESP packets\n",
+                mtu, (unsigned long long)b.red_stall_cycles, (unsigned long long)b.esp_packets);
+    if (b.red_stall_cycles) b.fail("red in saw backpressure with pre-fragmentation at line rate");
+
+    Bench c(seed + 1);
+    c.sas_[2] = b.sas_[2];
+    c.sync_reference();
+    c.reset();
+    for (int i = 0; i < 100; i++) {
+      InnerSpec s;
+      s.total = 1500;
+      c.send(make_inner(c.rng(), s), 2);
+    }
+    c.run_until_idle(400000);
+    const uint64_t span = c.packet_starts.back() - c.packet_starts[c.packet_starts.size() / 4];
+    const double packets = double(c.packet_starts.size() - 1 - c.packet_starts.size() / 4);
+    std::printf("  MTU %d, back to back: %.2f cycles per ESP packet, %.1f cycles per inner packet, "
+                "%.3f ESP beats per cycle\n",
+                mtu, c.cycles_per_packet(), double(span) * 2.0 / packets,
+                double(c.esp_beats) / double(c.cycle));
+    ok = ok && b.errors == 0 && c.errors == 0;
+  }
+  return ok;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1065,6 +1383,9 @@ int main(int argc, char** argv) {
       {"directed", test_directed},     {"random", test_random}, {"small_rate", test_small_rate},
       {"large_rate", test_large_rate}, {"jumbo", test_jumbo},  {"limits", test_limits},
       {"slots", test_slots},           {"reset", test_reset},
+      {"prefrag", test_prefrag},       {"prefrag_short", test_prefrag_short},
+      {"prefrag_limits", test_prefrag_limits}, {"prefrag_random", test_prefrag_random},
+      {"prefrag_rate", test_prefrag_rate},
   };
   int passed = 0;
   int failed = 0;

@@ -23,8 +23,19 @@ const int WAYS = 4;
 // SA_MODE fields
 inline bool mode_aes256(uint32_t m) { return m & 1; }
 inline bool mode_esn(uint32_t m) { return (m >> 1) & 1; }
+inline bool mode_prefrag(uint32_t m) { return (m >> 2) & 1; }
 inline unsigned mode_df(uint32_t m) { return (m >> 3) & 3; }
 inline unsigned mode_mtu(uint32_t m) { return (m >> 16) & 0x3fff; }
+// Sequence numbers a packet needs: one per inner piece when it is pre-fragmented
+inline int pieces_needed(uint32_t mode, int len, bool ihl5, bool df) {
+  const int mtu = int(mode_mtu(mode));
+  const int pad = (2 - len) & 3;
+  const bool fits = 20 + len + pad + 34 <= mtu;
+  if (!mode_prefrag(mode) || !ihl5 || df || fits) return 1;
+  const int piece = (mtu - 76) & ~7;
+  return (len - 20 + piece - 1) / piece;
+}
+
 const uint32_t MODE_UPDATE_MASK = (1u << 2) | (3u << 3) | (0xffu << 8) | (0x3fffu << 16);
 
 struct Key {
@@ -86,6 +97,7 @@ struct Sa {
 
 struct FetchResult {
   int status;
+  int count;
   Sa sa;
   uint64_t seq;
   uint16_t ident;
@@ -169,9 +181,10 @@ class Model {
     return ST_OK;
   }
 
-  FetchResult fetch(int index, int count) {
+  FetchResult fetch(int index, int len, bool ihl5, bool df) {
     Sa &sa = out[index];
-    FetchResult r{FS_OK, sa, sa.seq, sa.ident, false};
+    const int count = pieces_needed(sa.mode, len, ihl5, df);
+    FetchResult r{FS_OK, count, sa, sa.seq, sa.ident, false};
     if (!sa.valid) {
       r.status = FS_INVALID;
       return r;

@@ -14,6 +14,9 @@ using namespace sad;
 
 namespace {
 
+const int AL_PIECES_MAX = 10;
+const int MAX_INNER = 9198;
+
 template <size_t N>
 void put_words(VlWide<N> &dst, const uint64_t *words, int count) {
   for (int k = 0; k < count; k++) {
@@ -88,6 +91,7 @@ class Bench {
   int cmd_status_count[8] = {};
   int fetch_status_count[3] = {};
   int commit_status_count[3] = {};
+  int piece_count[AL_PIECES_MAX + 1] = {};
   uint64_t lookup_hits = 0, lookup_ok = 0;
 
   void fail(const char *what) {
@@ -173,20 +177,47 @@ class Bench {
 
   // Blocking single requests for directed tests
   FetchResult last_fetch;
-  int run_fetch(int index, int count) {
-    start_fetch(index, count);
+  int run_fetch(int index, int len, bool ihl5 = true, bool df = false) {
+    start_fetch(index, len, ihl5, df);
     for (int i = 0; i < 100 && fetch_out_; i++) tick();
     if (fetch_out_) fail("fetch never answered");
     return last_fetch_status_;
   }
 
-  void start_fetch(int index, int count) {
+  void start_fetch(int index, int len, bool ihl5 = true, bool df = false) {
     fetch_index_ = index;
-    fetch_count_ = count;
+    fetch_len_ = len;
+    fetch_ihl5_ = ihl5;
+    fetch_df_ = df;
     fetch_out_ = true;
     dut_->enc_ofetch_valid = 1;
     dut_->enc_ofetch_index = index;
-    dut_->enc_ofetch_count = count;
+    dut_->enc_ofetch_len = len;
+    dut_->enc_ofetch_ihl5 = ihl5;
+    dut_->enc_ofetch_df = df;
+  }
+
+  // An inner length that needs exactly count numbers under this mode
+  int len_for(uint32_t mode, int count) {
+    if (count == 1) return 100;
+    const int piece = (int(mode_mtu(mode)) - 76) & ~7;
+    const int len = 20 + (count - 1) * piece + piece / 2;
+    if (len > MAX_INNER || pieces_needed(mode, len, true, false) != count) fail("no length for that count");
+    return len;
+  }
+
+  // Inner lengths over the whole range, with the fit boundary often hit
+  void random_fetch() {
+    const int index = below(out_pool);
+    const uint32_t mode = model.out[index].mode;
+    int len;
+    switch (below(4)) {
+      case 0: len = 20 + below(200); break;
+      case 1: len = int(mode_mtu(mode)) - 60 + below(12); break;
+      default: len = 20 + below(MAX_INNER - 20 + 1); break;
+    }
+    len = std::max(20, std::min(MAX_INNER, len));
+    start_fetch(index, len, !chance(15), chance(15));
   }
 
   bool run_lookup(uint32_t spi, uint32_t low, LookupResult *seen) {
@@ -264,7 +295,8 @@ class Bench {
   std::unique_ptr<Val_sad> dut_;
 
   bool fetch_out_ = false, lookup_out_ = false, commit_out_ = false, cmd_out_ = false;
-  int fetch_index_ = 0, fetch_count_ = 0;
+  int fetch_index_ = 0, fetch_len_ = 0;
+  bool fetch_ihl5_ = true, fetch_df_ = false;
   FetchResult fetch_expect_{};
   uint64_t fetch_start_ = 0;
   int last_fetch_status_ = 0;
@@ -313,7 +345,7 @@ class Bench {
 
     // Fetch
     if (dut_->enc_ofetch_valid && dut_->sad_ofetch_ready) {
-      fetch_expect_ = model.fetch(fetch_index_, fetch_count_);
+      fetch_expect_ = model.fetch(fetch_index_, fetch_len_, fetch_ihl5_, fetch_df_);
       if (fetch_expect_.first_expiry) expired_expected++;
       fetch_start_ = cycle;
       fetches++;
@@ -382,10 +414,19 @@ class Bench {
     last_fetch_status_ = dut_->sad_orsp_status;
     fetch_status_count[last_fetch_status_ % 3]++;
     if (last_fetch_status_ != e.status) {
-      std::snprintf(msg, sizeof msg, "fetch index %d count %d: status %d, expected %d", fetch_index_,
-                    fetch_count_, last_fetch_status_, e.status);
+      std::snprintf(msg, sizeof msg, "fetch index %d length %d: status %d, expected %d", fetch_index_,
+                    fetch_len_, last_fetch_status_, e.status);
       fail(msg);
       return;
+    }
+    if (e.status != FS_INVALID) {
+      const int count = dut_->sad_orsp_count;
+      if (count >= 1 && count <= AL_PIECES_MAX) piece_count[count]++;
+      if (count != e.count) {
+        std::snprintf(msg, sizeof msg, "fetch index %d length %d ihl5 %d df %d mode %x: count %d, expected %d",
+                      fetch_index_, fetch_len_, fetch_ihl5_, fetch_df_, e.sa.mode, count, e.count);
+        fail(msg);
+      }
     }
     if (e.status != FS_OK) return;
     bool same = dut_->sad_orsp_seq == e.seq && dut_->sad_orsp_ident == e.ident &&
@@ -484,7 +525,7 @@ class Bench {
     dut_->gcm_h_ready = chance(60) && !h_done_at_;
 
     if (!traffic) return;
-    if (!fetch_out_ && chance(fetch_rate)) start_fetch(below(out_pool), 1 + below(10));
+    if (!fetch_out_ && chance(fetch_rate)) random_fetch();
     if (!lookup_out_ && chance(lookup_rate)) {
       int index = below(in_pool);
       uint32_t spi = chance(90) ? model.in[index].spi : rand32();
@@ -517,6 +558,8 @@ Command install_cmd(Bench &b, bool inbound, int index, uint32_t spi, uint32_t mo
 const uint32_t MODE_PLAIN = (1500u << 16) | (64u << 8);
 const uint32_t MODE_ESN = MODE_PLAIN | 2u;
 const uint32_t MODE_AES256 = MODE_PLAIN | 1u;
+const uint32_t MODE_SPLIT = (1024u << 16) | (64u << 8) | 4u;
+const uint32_t MODE_SPLIT_ESN = MODE_SPLIT | 2u;
 
 // Commands and requests around reset and initialization
 bool test_init(uint64_t seed) {
@@ -524,7 +567,7 @@ bool test_init(uint64_t seed) {
   b.traffic = false;
   b.reset();
   b.issue_command(install_cmd(b, false, 1, 0, MODE_PLAIN, 0));
-  b.start_fetch(1, 1);
+  b.start_fetch(1, 100);
   b.start_lookup(0x1234, 1);
   b.start_commit(CommitReq{1, 1, 1});
   int wait = 0;
@@ -540,10 +583,10 @@ bool test_init(uint64_t seed) {
   if (b.commit_status_count[CS_STALE] != 1) b.fail("first commit after initialization not STALE");
   if (b.run_command(install_cmd(b, false, 1, 0, MODE_PLAIN, 0)) != ST_OK) b.fail("install refused");
   if (b.run_command(install_cmd(b, true, 2, 0x77, MODE_AES256, 0)) != ST_OK) b.fail("install refused");
-  if (b.run_fetch(1, 3) != FS_OK || b.last_fetch.seq != 0) b.fail("fetch after install");
+  if (b.run_fetch(1, 3000) != FS_OK || b.last_fetch.seq != 0) b.fail("fetch after install");
   b.reset(1);
   b.issue_command(install_cmd(b, false, 1, 0, MODE_PLAIN, 0));
-  b.start_fetch(1, 1);
+  b.start_fetch(1, 100);
   while (!b.init_done()) b.tick();
   b.drain();
   if (b.fetch_status_count[FS_INVALID] != 2) b.fail("SA still valid after reset");
@@ -640,30 +683,85 @@ bool test_expiry(uint64_t seed) {
   b.traffic = false;
   b.reset();
   while (!b.init_done()) b.tick();
-  b.run_command(install_cmd(b, false, 10, 0x10, MODE_PLAIN, 0xffffffffull - 12));
-  b.run_command(install_cmd(b, false, 11, 0x11, MODE_ESN, ~0ull - 12));
-  b.run_command(install_cmd(b, false, 12, 0x12, MODE_ESN, 0xffffffffull - 3));
+  b.run_command(install_cmd(b, false, 10, 0x10, MODE_SPLIT, 0xffffffffull - 12));
+  b.run_command(install_cmd(b, false, 11, 0x11, MODE_SPLIT_ESN, ~0ull - 12));
+  b.run_command(install_cmd(b, false, 12, 0x12, MODE_SPLIT_ESN, 0xffffffffull - 3));
+  const int four = b.len_for(MODE_SPLIT, 4);
+  const int ten = b.len_for(MODE_SPLIT, 10);
   for (int sa = 10; sa <= 12; sa++) {
     int sent = 0;
-    while (b.run_fetch(sa, 4) == FS_OK && sent < 100) sent++;
-    b.run_fetch(sa, 1);
-    b.run_fetch(sa, 10);
+    while (b.run_fetch(sa, four) == FS_OK && sent < 100) sent++;
+    b.run_fetch(sa, 100);
+    b.run_fetch(sa, ten);
     std::printf("  SA %d: %d fetches of 4 granted\n", sa, sent);
   }
-  if (b.fetch_status_count[FS_EXPIRED] != 6) b.fail("expected two EXPIRED answers on the two limited SAs");
+  if (b.fetch_status_count[FS_EXPIRED] != 6) b.fail("expected three EXPIRED answers on each limited SA");
   // A mode update keeps the count, an install restarts it
-  b.run_command(Command{OP_MODE, false, 12, {}, 0, 0, 0, 0, (1400u << 16) | (32u << 8) | 1u});
-  b.run_fetch(12, 2);
-  b.run_command(install_cmd(b, false, 10, 0x10, MODE_PLAIN, 0xffffffffull));
-  if (b.run_fetch(10, 1) != FS_OK || b.last_fetch.seq != 0xffffffffull) b.fail("last ESN-off number refused");
-  if (b.run_fetch(10, 1) != FS_EXPIRED) b.fail("number past 2^32 - 1 handed out");
-  b.run_command(install_cmd(b, false, 11, 0x11, MODE_ESN, ~0ull));
-  if (b.run_fetch(11, 1) != FS_OK) b.fail("last ESN number refused");
-  if (b.run_fetch(11, 1) != FS_EXPIRED) b.fail("ESN counter wrapped");
+  const uint32_t moved = (1400u << 16) | (32u << 8) | 4u | 1u;
+  b.run_command(Command{OP_MODE, false, 12, {}, 0, 0, 0, 0, moved});
+  if (b.run_fetch(12, b.len_for(moved, 2)) != FS_OK || b.last_fetch.count != 2) b.fail("two pieces after a mode update");
+  b.run_command(install_cmd(b, false, 10, 0x10, MODE_SPLIT, 0xffffffffull));
+  if (b.run_fetch(10, 100) != FS_OK || b.last_fetch.seq != 0xffffffffull) b.fail("last ESN-off number refused");
+  if (b.run_fetch(10, 100) != FS_EXPIRED) b.fail("number past 2^32 - 1 handed out");
+  b.run_command(install_cmd(b, false, 11, 0x11, MODE_SPLIT_ESN, ~0ull));
+  if (b.run_fetch(11, 100) != FS_OK) b.fail("last ESN number refused");
+  if (b.run_fetch(11, 100) != FS_EXPIRED) b.fail("ESN counter wrapped");
+
+  // Several pieces at the limit: all of them fit or the packet takes none
+  const int three = b.len_for(MODE_SPLIT, 3);
+  b.run_command(install_cmd(b, false, 13, 0x13, MODE_SPLIT, 0xffffffffull - 2));
+  if (b.run_fetch(13, three) != FS_OK || b.last_fetch.count != 3) b.fail("three last ESN-off numbers refused");
+  if (b.run_fetch(13, 100) != FS_EXPIRED) b.fail("number past 2^32 - 1 after three pieces");
+  b.run_command(install_cmd(b, false, 14, 0x14, MODE_SPLIT, 0xffffffffull - 1));
+  if (b.run_fetch(14, three) != FS_EXPIRED) b.fail("three pieces granted with two numbers left");
+  if (b.run_fetch(14, 100) != FS_EXPIRED) b.fail("SA usable after an expiry");
+  b.run_command(install_cmd(b, false, 15, 0x15, MODE_SPLIT_ESN, ~0ull - 2));
+  if (b.run_fetch(15, three) != FS_OK) b.fail("three last ESN numbers refused");
+  if (b.run_fetch(15, 100) != FS_EXPIRED) b.fail("ESN counter wrapped after three pieces");
+  b.run_command(install_cmd(b, false, 16, 0x16, MODE_SPLIT_ESN, ~0ull - 1));
+  if (b.run_fetch(16, three) != FS_EXPIRED) b.fail("three ESN pieces granted with two numbers left");
+
+  // DF and options packets ask for one number even when they do not fit
+  b.run_command(install_cmd(b, false, 17, 0x17, MODE_SPLIT, 0xffffffffull));
+  if (b.run_fetch(17, ten, true, true) != FS_OK || b.last_fetch.count != 1) b.fail("DF packet not one number");
+  if (b.run_fetch(17, ten, false, false) != FS_EXPIRED) b.fail("options packet after the last number");
+  b.run_command(install_cmd(b, false, 18, 0x18, MODE_SPLIT, 0));
+  if (b.run_fetch(18, ten, false, false) != FS_OK || b.last_fetch.count != 1) b.fail("options packet not one number");
+  if (b.run_fetch(18, ten) != FS_OK || b.last_fetch.count != 10 || b.last_fetch.seq != 1) b.fail("ten pieces");
+  if (b.run_fetch(18, 100) != FS_OK || b.last_fetch.seq != 11 || b.last_fetch.ident != 11) b.fail("numbers after ten pieces");
+  if (b.fetch_status_count[FS_EXPIRED] != 14) b.fail("EXPIRED answers");
   b.drain();
   std::printf("  expiry pulses %llu, expected %llu\n", (unsigned long long)b.expired_seen,
               (unsigned long long)b.expired_expected);
   if (b.expired_seen != b.expired_expected) b.fail("expiry pulse count");
+  return b.errors == 0;
+}
+
+// Reserved counts for random lengths against the formula, one SA per MTU
+bool test_counts(uint64_t seed) {
+  Bench b(seed);
+  b.traffic = false;
+  b.reset();
+  while (!b.init_done()) b.tick();
+  const uint32_t mtus[] = {1024, 1492, 1500, 9198};
+  for (int i = 0; i < 8; i++) {
+    uint32_t mtu = i < 4 ? mtus[i] : 1024 + b.below(9198 - 1024 + 1);
+    uint32_t mode = (mtu << 16) | (64u << 8) | 4u | (i & 1 ? 2u : 0u);
+    b.run_command(install_cmd(b, false, i, 0x40 + i, mode, b.rand32()));
+  }
+  for (int n = 0; n < 3000; n++) {
+    int index = b.below(8);
+    int len = 20 + b.below(MAX_INNER - 20 + 1);
+    if (b.chance(20)) len = int(mode_mtu(b.model.out[index].mode)) - 60 + b.below(12);
+    b.run_fetch(index, len, !b.chance(10), b.chance(10));
+  }
+  // Every length around the ten-piece limit at the smallest MTU
+  for (int len = MAX_INNER - 1000; len <= MAX_INNER; len++) b.run_fetch(0, len);
+  b.drain();
+  std::printf("  pieces reserved:");
+  for (int c = 1; c <= AL_PIECES_MAX; c++) std::printf(" %d", b.piece_count[c]);
+  std::printf("\n");
+  if (b.piece_count[1] == 0 || b.piece_count[AL_PIECES_MAX] == 0) b.fail("counts 1 and 10 not both reached");
   return b.errors == 0;
 }
 
@@ -761,6 +859,8 @@ bool test_random(uint64_t seed, uint64_t cycles, int cmd_rate) {
               b.commit_status_count[1], b.commit_status_count[2], (unsigned long long)b.commands);
   std::printf("  command status counts:");
   for (int s = 0; s < 6; s++) std::printf(" %d", b.cmd_status_count[s]);
+  std::printf("\n  pieces reserved:");
+  for (int c = 1; c <= AL_PIECES_MAX; c++) std::printf(" %d", b.piece_count[c]);
   std::printf("\n");
   return b.errors == 0;
 }
@@ -816,6 +916,7 @@ int main(int argc, char **argv) {
   run("init", test_init(seed));
   run("table", test_table(seed + 1));
   run("expiry", test_expiry(seed + 2));
+  run("counts", test_counts(seed + 6));
   run("replay", test_replay(seed + 3));
   run("random", test_random(seed + 4, cycles, cmd_rate));
   run("rate", test_rate(seed + 5));
