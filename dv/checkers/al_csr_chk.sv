@@ -50,9 +50,10 @@ module al_csr_chk (
   localparam int FIFO_DEPTH = 512;
 
   // APB protocol
+  // An access phase follows a setup phase or a waiting access phase
   property p_access_after_setup;
     @(posedge clk) disable iff (!rst_n) (psel && penable) |-> $past(
-        psel && !penable
+        psel && (!penable || !pready)
     );
   endproperty
   a_access_after_setup :

@@ -1,0 +1,361 @@
+// Port rules of al_top
+module al_top_chk (
+    clk,
+    rst_n,
+    rst_core_n,
+    init_done,
+    s_red_tdata,
+    s_red_tkeep,
+    s_red_tlast,
+    s_red_tvalid,
+    s_red_tuser,
+    s_red_tready,
+    m_red_tdata,
+    m_red_tkeep,
+    m_red_tlast,
+    m_red_tvalid,
+    m_red_tuser,
+    m_red_tready,
+    s_black_tdata,
+    s_black_tkeep,
+    s_black_tlast,
+    s_black_tvalid,
+    s_black_tready,
+    m_black_tdata,
+    m_black_tkeep,
+    m_black_tlast,
+    m_black_tvalid,
+    m_black_tuser,
+    m_black_tready,
+    m_exc_tdata,
+    m_exc_tkeep,
+    m_exc_tlast,
+    m_exc_tvalid,
+    m_exc_tready,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    prdata,
+    pready,
+    pslverr,
+    irq
+);
+
+  // The shared constants are included whole, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "al_defs.vh"
+  `include "al_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire rst_core_n;
+  input wire init_done;
+  input wire [AL_DATA_W-1:0] s_red_tdata;
+  input wire [AL_KEEP_W-1:0] s_red_tkeep;
+  input wire s_red_tlast;
+  input wire s_red_tvalid;
+  input wire [AL_SA_W-1:0] s_red_tuser;
+  input wire s_red_tready;
+  input wire [AL_DATA_W-1:0] m_red_tdata;
+  input wire [AL_KEEP_W-1:0] m_red_tkeep;
+  input wire m_red_tlast;
+  input wire m_red_tvalid;
+  input wire [AL_SA_W-1:0] m_red_tuser;
+  input wire m_red_tready;
+  input wire [AL_DATA_W-1:0] s_black_tdata;
+  input wire [AL_KEEP_W-1:0] s_black_tkeep;
+  input wire s_black_tlast;
+  input wire s_black_tvalid;
+  input wire s_black_tready;
+  input wire [AL_DATA_W-1:0] m_black_tdata;
+  input wire [AL_KEEP_W-1:0] m_black_tkeep;
+  input wire m_black_tlast;
+  input wire m_black_tvalid;
+  input wire m_black_tuser;
+  input wire m_black_tready;
+  input wire [AL_DATA_W-1:0] m_exc_tdata;
+  input wire [AL_KEEP_W-1:0] m_exc_tkeep;
+  input wire m_exc_tlast;
+  input wire m_exc_tvalid;
+  input wire m_exc_tready;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [AL_APB_ADDR_W-1:0] paddr;
+  input wire [AL_APB_DATA_W-1:0] pwdata;
+  input wire [AL_APB_DATA_W/8-1:0] pstrb;
+  input wire [AL_APB_DATA_W-1:0] prdata;
+  input wire pready;
+  input wire pslverr;
+  input wire irq;
+
+  localparam BEAT_CNT_W = 12;
+  localparam integer FRAME_BEATS = (AL_MAX_FRAME + AL_BEAT_BYTES - 1) / AL_BEAT_BYTES;
+  localparam [BEAT_CNT_W-1:0] FRAME_BEATS_MAX = FRAME_BEATS[BEAT_CNT_W-1:0];
+  localparam [AL_APB_ADDR_W-1:0] REG_LAST_CTRL = AL_REG_RAS_PRESCALE;
+  localparam [AL_APB_ADDR_W-1:0] REG_STATS_LAST = AL_REG_STATS_BASE + 8 * AL_NUM_STATS - 4;
+  localparam EXC_BEAT_W = 4;
+  localparam SNAP_W = 8;
+
+  // tkeep contiguous from bit 0, full except on the last beat
+  function automatic keep_ok(input [AL_KEEP_W-1:0] keep, input last);
+    keep_ok = (keep != {AL_KEEP_W{1'b0}}) && ((keep & (keep + 1'b1)) == {AL_KEEP_W{1'b0}}) &&
+        (last || (keep == {AL_KEEP_W{1'b1}}));
+  endfunction
+
+  wire s_red_fire = s_red_tvalid && s_red_tready;
+  wire m_red_fire = m_red_tvalid && m_red_tready;
+  wire s_black_fire = s_black_tvalid && s_black_tready;
+  wire m_black_fire = m_black_tvalid && m_black_tready;
+  wire m_exc_fire = m_exc_tvalid && m_exc_tready;
+
+  // Reset and initialization
+  // The quiet checks sample rst_n at the clock on purpose, while the
+  // checker's own counters reset asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+  a_reset_no_ready :
+  assert property (@(posedge clk) !rst_n |-> !s_red_tready && !s_black_tready);
+  a_reset_no_valid :
+  assert property (@(posedge clk) !rst_n |-> !m_red_tvalid && !m_black_tvalid && !m_exc_tvalid);
+  a_reset_no_irq :
+  assert property (@(posedge clk) !rst_n |-> !irq && !init_done);
+  a_init_no_ready :
+  assert property (@(posedge clk) !init_done |-> !s_red_tready && !s_black_tready);
+  a_init_no_valid :
+  assert property (@(posedge clk) !init_done |-> !m_red_tvalid && !m_black_tvalid && !m_exc_tvalid);
+  a_release_quiet :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> !s_red_tready && !s_black_tready ##1
+      !s_red_tready && !s_black_tready);
+
+  // Valid held and payload stable until ready
+  a_s_red_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) s_red_tvalid && !s_red_tready |=>
+      s_red_tvalid && $stable(
+      {s_red_tdata, s_red_tkeep, s_red_tlast, s_red_tuser}
+  ));
+  a_m_red_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_red_tvalid && !m_red_tready |=>
+      m_red_tvalid && $stable(
+      {m_red_tdata, m_red_tkeep, m_red_tlast, m_red_tuser}
+  ));
+  a_s_black_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) s_black_tvalid && !s_black_tready |=>
+      s_black_tvalid && $stable(
+      {s_black_tdata, s_black_tkeep, s_black_tlast}
+  ));
+  a_m_black_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_black_tvalid && !m_black_tready |=>
+      m_black_tvalid && $stable(
+      {m_black_tdata, m_black_tkeep, m_black_tlast, m_black_tuser}
+  ));
+  a_m_exc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exc_tvalid && !m_exc_tready |=>
+      m_exc_tvalid && $stable(
+      {m_exc_tdata, m_exc_tkeep, m_exc_tlast}
+  ));
+
+  // tkeep shape
+  a_s_red_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) s_red_tvalid |-> keep_ok(
+      s_red_tkeep, s_red_tlast
+  ));
+  a_m_red_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) m_red_tvalid |-> keep_ok(
+      m_red_tkeep, m_red_tlast
+  ));
+  a_s_black_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) s_black_tvalid |-> keep_ok(
+      s_black_tkeep, s_black_tlast
+  ));
+  a_m_black_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) m_black_tvalid |-> keep_ok(
+      m_black_tkeep, m_black_tlast
+  ));
+  a_m_exc_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exc_tvalid |-> keep_ok(
+      m_exc_tkeep, m_exc_tlast
+  ));
+
+  // Frame lengths and per-packet sideband
+  reg [BEAT_CNT_W-1:0] red_in_beats_q;
+  reg [BEAT_CNT_W-1:0] red_out_beats_q;
+  reg [BEAT_CNT_W-1:0] black_in_beats_q;
+  reg [BEAT_CNT_W-1:0] black_out_beats_q;
+  reg [AL_SA_W-1:0] red_in_user_q;
+  reg [AL_SA_W-1:0] red_out_user_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      red_in_beats_q <= {BEAT_CNT_W{1'b0}};
+      red_out_beats_q <= {BEAT_CNT_W{1'b0}};
+      black_in_beats_q <= {BEAT_CNT_W{1'b0}};
+      black_out_beats_q <= {BEAT_CNT_W{1'b0}};
+      red_in_user_q <= {AL_SA_W{1'b0}};
+      red_out_user_q <= {AL_SA_W{1'b0}};
+    end else begin
+      if (s_red_fire) begin
+        red_in_beats_q <= s_red_tlast ? {BEAT_CNT_W{1'b0}} : red_in_beats_q + 1'b1;
+        red_in_user_q  <= s_red_tuser;
+      end
+      if (m_red_fire) begin
+        red_out_beats_q <= m_red_tlast ? {BEAT_CNT_W{1'b0}} : red_out_beats_q + 1'b1;
+        red_out_user_q  <= m_red_tuser;
+      end
+      if (s_black_fire) begin
+        black_in_beats_q <= s_black_tlast ? {BEAT_CNT_W{1'b0}} : black_in_beats_q + 1'b1;
+      end
+      if (m_black_fire) begin
+        black_out_beats_q <= m_black_tlast ? {BEAT_CNT_W{1'b0}} : black_out_beats_q + 1'b1;
+      end
+    end
+  end
+
+  a_red_in_len :
+  assert property (@(posedge clk) disable iff (!rst_n) s_red_tvalid |->
+      red_in_beats_q < FRAME_BEATS_MAX);
+  a_red_out_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_red_tvalid |->
+      red_out_beats_q < FRAME_BEATS_MAX);
+  a_black_in_len :
+  assert property (@(posedge clk) disable iff (!rst_n) s_black_tvalid |->
+      black_in_beats_q < FRAME_BEATS_MAX);
+  a_black_out_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_black_tvalid |->
+      black_out_beats_q < FRAME_BEATS_MAX);
+  a_red_in_user :
+  assert property (@(posedge clk) disable iff (!rst_n) s_red_tvalid && red_in_beats_q != 0 |->
+      s_red_tuser == red_in_user_q);
+  a_red_out_user :
+  assert property (@(posedge clk) disable iff (!rst_n) m_red_tvalid && red_out_beats_q != 0 |->
+      m_red_tuser == red_out_user_q);
+
+  // Exception report framing
+  reg [EXC_BEAT_W-1:0] exc_beat_q;
+  reg [EXC_BEAT_W-1:0] exc_total_q;
+  reg [2:0] exc_tail_q;
+
+  wire [SNAP_W-1:0] exc_snap = m_exc_tdata[AL_EXC_SNAP_LSB+:SNAP_W];
+  wire [AL_STAT_ID_W-1:0] exc_reason = m_exc_tdata[AL_EXC_REASON_LSB+:AL_STAT_ID_W];
+  wire exc_dir = m_exc_tdata[AL_EXC_DIR_BIT];
+  wire [EXC_BEAT_W-1:0] exc_snap_beats = exc_snap[6:3] + {3'b000, exc_snap[2:0] != 3'd0};
+  wire [EXC_BEAT_W-1:0] exc_total = AL_EXC_HDR_BEATS[EXC_BEAT_W-1:0] + exc_snap_beats;
+  wire [EXC_BEAT_W-1:0] exc_total_now = (exc_beat_q == 0) ? exc_total : exc_total_q;
+  wire [2:0] exc_tail = (exc_beat_q == 0) ? exc_snap[2:0] : exc_tail_q;
+  wire [AL_KEEP_W-1:0] exc_last_keep = (exc_total_now == AL_EXC_HDR_BEATS[EXC_BEAT_W-1:0] ||
+      exc_tail == 3'd0) ? {AL_KEEP_W{1'b1}} : ((8'd1 << exc_tail) - 8'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exc_beat_q  <= {EXC_BEAT_W{1'b0}};
+      exc_total_q <= {EXC_BEAT_W{1'b0}};
+      exc_tail_q  <= 3'd0;
+    end else if (m_exc_fire) begin
+      exc_beat_q <= m_exc_tlast ? {EXC_BEAT_W{1'b0}} : exc_beat_q + 1'b1;
+      if (exc_beat_q == 0) begin
+        exc_total_q <= exc_total;
+        exc_tail_q  <= exc_snap[2:0];
+      end
+    end
+  end
+
+  a_exc_snap :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exc_tvalid && exc_beat_q == 0 |->
+      exc_snap <= AL_EXC_SNAP_BYTES);
+  a_exc_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exc_tvalid && exc_beat_q == 0 |->
+      (exc_reason == AL_ST_OUT_SA_EXPIRED && !exc_dir) || (exc_reason == AL_ST_OUT_DF && !exc_dir) ||
+      (exc_reason == AL_ST_RAS_NOT_ESP && exc_dir) || (exc_reason == AL_ST_DEC_NO_SA && exc_dir));
+  a_exc_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exc_tvalid |->
+      m_exc_tlast == (exc_beat_q == exc_total_now - 1'b1));
+  a_exc_last_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) m_exc_tvalid && m_exc_tlast |->
+      m_exc_tkeep == exc_last_keep);
+
+  // APB
+  a_apb_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+  a_apb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> $stable(
+      {paddr, pwrite, pwdata, pstrb}
+  ));
+  // Register map: unlisted words answer zero with pslverr, reads of listed ones never fail
+  wire [AL_APB_ADDR_W-1:0] apb_word = {paddr[AL_APB_ADDR_W-1:2], 2'b00};
+  wire apb_listed = (apb_word <= REG_LAST_CTRL) ||
+      (apb_word >= AL_REG_SA_KEY0 && apb_word <= AL_REG_SA_CMD_STATUS) ||
+      (apb_word >= AL_REG_STATS_BASE && apb_word <= REG_STATS_LAST);
+  wire apb_access = psel && penable && pready;
+
+  a_apb_unlisted :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !apb_listed |-> pslverr);
+  a_apb_unlisted_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !apb_listed && !pwrite |->
+      prdata == {AL_APB_DATA_W{1'b0}});
+  a_apb_read_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && apb_listed && !pwrite |->
+      !pslverr);
+  a_apb_id :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !pwrite &&
+      apb_word == AL_REG_ID |-> prdata == AL_ID_VALUE);
+
+  // An access waits only while the synchronized reset still holds the block
+  // and in the one cycle after its release
+  a_apb_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && rst_core_n && $past(
+      rst_core_n
+  ) |-> pready);
+  a_apb_reset_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !rst_core_n |-> !pready);
+
+endmodule
+
+bind al_top al_top_chk u_al_top_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rst_core_n(rst_core_n),
+    .init_done(csr_init_done),
+    .s_red_tdata(s_red_tdata),
+    .s_red_tkeep(s_red_tkeep),
+    .s_red_tlast(s_red_tlast),
+    .s_red_tvalid(s_red_tvalid),
+    .s_red_tuser(s_red_tuser),
+    .s_red_tready(s_red_tready),
+    .m_red_tdata(m_red_tdata),
+    .m_red_tkeep(m_red_tkeep),
+    .m_red_tlast(m_red_tlast),
+    .m_red_tvalid(m_red_tvalid),
+    .m_red_tuser(m_red_tuser),
+    .m_red_tready(m_red_tready),
+    .s_black_tdata(s_black_tdata),
+    .s_black_tkeep(s_black_tkeep),
+    .s_black_tlast(s_black_tlast),
+    .s_black_tvalid(s_black_tvalid),
+    .s_black_tready(s_black_tready),
+    .m_black_tdata(m_black_tdata),
+    .m_black_tkeep(m_black_tkeep),
+    .m_black_tlast(m_black_tlast),
+    .m_black_tvalid(m_black_tvalid),
+    .m_black_tuser(m_black_tuser),
+    .m_black_tready(m_black_tready),
+    .m_exc_tdata(m_exc_tdata),
+    .m_exc_tkeep(m_exc_tkeep),
+    .m_exc_tlast(m_exc_tlast),
+    .m_exc_tvalid(m_exc_tvalid),
+    .m_exc_tready(m_exc_tready),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq)
+);
