@@ -7,9 +7,8 @@ INCLUDES := -Irtl/include
 export TMPDIR ?= /tmp
 
 RTL_LISTS := rtl/common.f rtl/enc.f rtl/gcm.f rtl/frg.f rtl/sad.f rtl/ras.f rtl/dec.f rtl/csr.f rtl/top.f
-UNITS := enc gcm frg sad ras dec csr
 
-.PHONY: all lint elab test unit-test model synth clean
+.PHONY: all lint elab test model synth clean
 
 all: lint elab test
 
@@ -26,20 +25,12 @@ elab: rtl/all.f
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-# Unit testbenches, then the top-level suite
-test: unit-test tb-run
-
-unit-test:
-	@set -e; for unit in $(UNITS); do \
-	  if [ -f dv/unit/$$unit/Makefile ]; then \
-	    $(MAKE) --no-print-directory -C dv/unit/$$unit test SEED=$(SEED); \
-	  else \
-	    echo "unit $$unit: no unit testbench"; \
-	  fi; \
-	done
+# Every unit testbench and every top-level test, on one seed
+test:
+	dv/run_tests.sh $(SEED)
 
 include dv/tb/tb.mk
--include model/model.mk
+include model/model.mk
 include dv/model/model.mk
 
 clean:

@@ -1,6 +1,11 @@
-# Whole-design elaboration checks
-yosys read_slang -Irtl/include -f rtl/all.f --top al_top
-yosys hierarchy -top al_top
+# Whole-design elaboration checks on the synthesis view, macros as black boxes
+set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+yosys read_liberty -lib $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+foreach lib [glob $pdk/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib] {
+  yosys read_liberty -lib $lib
+}
+yosys read_slang -DSYNTHESIS -Irtl/include -f rtl/all.f --top al_top
+yosys hierarchy -check -top al_top
 yosys proc
 yosys flatten
 yosys opt_clean

@@ -98,6 +98,7 @@ module al_frg_plan (
   wire                frg_head_fits;
   wire                frg_pass_whole;
   wire [  WORD_W-1:0] frg_csum;
+  wire [  WORD_W-1:0] frg_base_fold;
   wire [AL_LEN_W-1:0] frg_frag_len;
   wire [AL_LEN_W-1:0] frg_mtu_room;
 
@@ -115,6 +116,7 @@ module al_frg_plan (
   assign frg_hdrq_pop = frg_plan_valid && frg_plan_ready && frg_plan_last;
 
   assign frg_csum = ~fold(frg_sum_q);
+  assign frg_base_fold = fold(frg_base_sum_q);
 
   always @(*) begin
     frg_plan_hdr = frg_hdrq_hdr;
@@ -158,7 +160,7 @@ module al_frg_plan (
           end
         end
         PLN_BASE: begin
-          frg_base_q   <= fold(frg_base_sum_q);
+          frg_base_q   <= frg_base_fold;
           frg_offset_q <= {AL_LEN_W{1'b0}};
           frg_state_q  <= PLN_REM;
         end
