@@ -408,7 +408,9 @@ SA commands
 The host writes the shadow registers and then SA_CMD. The command takes the
 shadow values of that cycle, and SA_CMD_STATUS.BUSY is set until it
 completes, at which point DONE and the status code are set and
-IRQ_STATUS.CMD_DONE is raised. A write to SA_CMD or to a shadow register
+IRQ_STATUS.CMD_DONE is raised. DONE and the code stay until the next
+command starts, which clears DONE. MODE ignores the AES256 and ESN bits of
+SA_MODE and keeps the SA's own. A write to SA_CMD or to a shadow register
 while BUSY is set is ignored and answered with ``pslverr``.
 
 ========= ====== ===============================================================
@@ -469,7 +471,10 @@ Statistics
 Each counter is 64 bits and counts up from zero after reset. Reading the low
 word latches the high word of the same counter, and the next read of any high
 word returns the latched value, so software reads the low word first.
-Counters never wrap in practice and are cleared only by reset.
+Counters never wrap in practice and are cleared only by reset. A low-word
+read returns the value at that cycle, including any increment of the
+same cycle's events that has already been added, and the latched high word
+belongs to the same value.
 
 == ======================== ================================================
 n  Counter                  Counts
@@ -548,7 +553,9 @@ Beat Contents
      never beyond the packet's total length
 ==== ===============================================================================
 
-Reports are sent for OUT_DF, OUT_SA_EXPIRED, RAS_NOT_ESP
+Reports of one unit leave in the order of their packets. Reports of
+different units are queued in the order in which they complete, which is
+free between units. Reports are sent for OUT_DF, OUT_SA_EXPIRED, RAS_NOT_ESP
 and DEC_NO_SA. For outbound reports the snapshot is the inner packet, and
 for inbound reports the outer packet. Outbound reports carry the SA's SPI
 and sequence 0. A DEC_NO_SA report carries SA 0, the SPI and the 32-bit
