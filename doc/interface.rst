@@ -83,7 +83,8 @@ the initialization that follows its release, no stream input asserts
 reset is released inside the block through a two-stage synchronizer. Every
 control register, statistic, queue and SA returns to its reset state: all
 512 SAs are invalid, every queue is empty, and counters are zero. The
-engine then clears its SA memories, which takes about 300 cycles, and sets
+engine then clears its SA memories and its reassembly page table, which
+takes about 4,100 cycles, and sets
 ``STATUS.INIT_DONE``. ``pready`` is low while the internal reset is still
 asserted, which lasts until the second rising clock edge after ``rst_n``
 rises, so an APB access in the first cycle after reset waits for it. From
@@ -326,7 +327,16 @@ seen at the ports are these:
   its last fragment. From then on a fragment with the same key starts a new
   datagram, so it can never change one that is waiting to leave.
 - A datagram that is older than RAS_TIMEOUT ticks of RAS_PRESCALE cycles is
-  dropped and its fragments count in RAS_TIMEOUT.
+  dropped and its fragments count in RAS_TIMEOUT. The timeout falls between
+  RAS_TIMEOUT and RAS_TIMEOUT + 1 ticks after the datagram's first
+  fragment, plus up to about 100 cycles of scanning.
+- When a datagram is poisoned, evicted or timed out, each fragment it had
+  stored counts once in RAS_POISONED, RAS_EVICTED or RAS_TIMEOUT, and its
+  ingress bytes go to RAS_DROP_BYTES. A poisoned datagram that later times
+  out counts nothing more.
+- A fragment whose stream ends before its total length is stored with its
+  declared extent. The reassembled datagram then leaves marked short and
+  is dropped as DEC_SHORT.
 - When a fragment needs pages and completed datagrams still hold pages, black
   in is stalled until they have left. Only when no completed datagram holds
   pages and pages are still short is the oldest open datagram evicted

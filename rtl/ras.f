@@ -1,3 +1,5 @@
+rtl/common/al_ram_1p.v
+rtl/common/al_sram_1p_macro.v
 rtl/common/al_ram_2p.v
 rtl/common/al_sram_2p_macro.v
 rtl/common/al_fifo.v
@@ -6,4 +8,11 @@ rtl/ras/al_ras_parse.v
 rtl/ras/al_ras_whole.v
 rtl/ras/al_ras_drop.v
 rtl/ras/al_ras_merge.v
+rtl/ras/al_ras_ctx.v
+rtl/ras/al_ras_extent.v
+rtl/ras/al_ras_frag.v
+rtl/ras/al_ras_walk.v
+rtl/ras/al_ras_pages.v
+rtl/ras/al_ras_buf.v
+rtl/ras/al_ras_release.v
 rtl/ras/al_ras.v

@@ -3,39 +3,79 @@
 // disable iff samples the reset on the clock, which the design resets asynchronously
 /* verilator lint_off SYNCASYNCNET */
 module al_ras_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [63:0] s_black_tdata,
-    input logic [ 7:0] s_black_tkeep,
-    input logic        s_black_tlast,
-    input logic        s_black_tvalid,
-    input logic        s_black_tready,
-    input logic        csr_init_done,
-    input logic [63:0] ras_pkt_tdata,
-    input logic [ 7:0] ras_pkt_tkeep,
-    input logic        ras_pkt_tlast,
-    input logic        ras_pkt_tvalid,
-    input logic [14:0] ras_pkt_tuser,
-    input logic        dec_pkt_tready,
-    input logic        ras_stat_rx_valid,
-    input logic        ras_stat_drop_valid,
-    input logic        ras_exc_valid,
-    input logic        ras_exc_last,
-    input logic [ 3:0] beatq_level,
-    input logic [ 3:0] verdq_level,
-    input logic        verdq_push,
-    input logic        verdq_in_ready,
-    input logic        prs_fire,
-    input logic        prs_tlast,
-    input logic [10:0] fifo_level,
-    input logic        fifo_push,
-    input logic        fifo_in_ready,
-    input logic        endq_pop,
-    input logic        endq_valid,
-    input logic [ 4:0] endq_level,
-    input logic        endq_push,
-    input logic        endq_in_ready,
-    input logic [ 1:0] outq_level
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 63:0] s_black_tdata,
+    input logic [  7:0] s_black_tkeep,
+    input logic         s_black_tlast,
+    input logic         s_black_tvalid,
+    input logic         s_black_tready,
+    input logic         csr_init_done,
+    input logic [ 63:0] ras_pkt_tdata,
+    input logic [  7:0] ras_pkt_tkeep,
+    input logic         ras_pkt_tlast,
+    input logic         ras_pkt_tvalid,
+    input logic [ 14:0] ras_pkt_tuser,
+    input logic         dec_pkt_tready,
+    input logic         ras_stat_rx_valid,
+    input logic         ras_stat_drop_valid,
+    input logic         ras_exc_valid,
+    input logic         ras_exc_last,
+    input logic [  3:0] beatq_level,
+    input logic [  3:0] verdq_level,
+    input logic         verdq_push,
+    input logic         verdq_in_ready,
+    input logic         prs_fire,
+    input logic         prs_tlast,
+    input logic [ 10:0] fifo_level,
+    input logic         fifo_push,
+    input logic         fifo_in_ready,
+    input logic         endq_pop,
+    input logic         endq_valid,
+    input logic [  4:0] endq_level,
+    input logic         endq_push,
+    input logic         endq_in_ready,
+    input logic [  1:0] outq_level,
+    input logic         wlk_note_valid,
+    input logic         init_done,
+    input logic [  9:0] fl_count,
+    input logic         fl_push,
+    input logic [  8:0] fl_push_page,
+    input logic         fl_in_ready,
+    input logic         fl_pop,
+    input logic         fl_valid,
+    input logic [  8:0] fl_page,
+    input logic         fl_push_r,
+    input logic         fl_push_w,
+    input logic         pt_m_write,
+    input logic [  5:0] pt_m_ctx,
+    input logic [  9:0] pt_m_wdata,
+    input logic [  5:0] rel_ctx,
+    input logic [  5:0] wlk_ctx,
+    input logic [191:0] ctx_state,
+    input logic [ 63:0] ctx_match,
+    input logic         frg_op_valid,
+    input logic [  1:0] frg_op,
+    input logic         frg_pin_valid,
+    input logic [  5:0] frg_pin_index,
+    input logic         wlk_start,
+    input logic [  5:0] wlk_op_index,
+    input logic         rdy_push,
+    input logic         rdyq_in_ready,
+    input logic         rel_push,
+    input logic         rel_outq_in_ready,
+    input logic         rel_capture,
+    input logic         pt_rdata_valid,
+    input logic [ 63:0] dgm_tdata,
+    input logic [  7:0] dgm_tkeep,
+    input logic         dgm_tlast,
+    input logic         dgm_tvalid,
+    input logic [ 14:0] dgm_tuser,
+    input logic         dgm_tready,
+    input logic [  5:0] frg_op_index,
+    input logic         wlk_pin_valid,
+    input logic         wlk_idle,
+    input logic         frg_wlk_valid
 );
 
   localparam int ExcBeatsMax = 3 + 8;
@@ -81,7 +121,11 @@ module al_ras_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ras_pkt_tvalid && !ras_pkt_tlast |-> ras_pkt_tkeep == 8'hff && ras_pkt_tuser == '0);
   a_drop_counted_rx :
-  assert property (@(posedge clk) disable iff (!rst_n) ras_stat_drop_valid |-> ras_stat_rx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) wlk_note_valid |=> ras_stat_drop_valid);
+  a_packet_drop_counted_rx :
+  assert property (@(posedge clk) disable iff (!rst_n) ras_stat_drop_valid && !$past(
+      wlk_note_valid
+  ) |-> ras_stat_rx_valid);
 
   // Queues never overflow or underflow
   a_beatq_level :
@@ -105,6 +149,152 @@ module al_ras_chk (
   assert property (@(posedge clk) disable iff (!rst_n) endq_push |-> endq_in_ready);
   a_outq_level :
   assert property (@(posedge clk) disable iff (!rst_n) outq_level <= 2'd2);
+
+  // Datagram class into the merger
+  property p_stable_dgm;
+    @(posedge clk) disable iff (!rst_n) dgm_tvalid && !dgm_tready |=> dgm_tvalid && $stable(
+        dgm_tdata
+    ) && $stable(
+        dgm_tkeep
+    ) && $stable(
+        dgm_tlast
+    ) && $stable(
+        dgm_tuser
+    );
+  endproperty
+  a_stable_dgm :
+  assert property (p_stable_dgm);
+
+  // Free list, ready queue and release queue never overflow
+  a_fl_push :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_push |-> fl_in_ready);
+  a_fl_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_count <= 10'd512);
+  a_fl_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_pop |-> fl_valid);
+  a_fl_one_pusher :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fl_push_r && fl_push_w));
+  a_rdy_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rdy_push |-> rdyq_in_ready);
+  a_rel_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_push |-> rel_outq_in_ready);
+  a_rel_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_capture |-> pt_rdata_valid);
+
+  // Keys stay unique: a context opens only on a miss
+  a_open_on_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frg_op_valid && frg_op == 2'd0 |-> ctx_match == '0);
+
+  // Walker jobs are handed over only when it is idle, and a completing context is never walked
+  a_wlk_job_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) frg_wlk_valid |-> wlk_idle);
+  a_complete_not_walked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frg_op_valid && frg_op == 2'd2 |-> !(wlk_pin_valid && wlk_ctx == frg_op_index));
+
+  // A pinned context is never taken by the walker
+  a_pinned_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wlk_start && frg_pin_valid |-> wlk_op_index != frg_pin_index);
+
+  // One state change per context per cycle, along the legal edges only
+  function automatic bit legal_edge(input logic [2:0] from, input logic [2:0] to);
+    case ({
+      from, to
+    })
+      {
+        3'd0, 3'd1
+      }, {
+        3'd1, 3'd2
+      }, {
+        3'd1, 3'd3
+      }, {
+        3'd1, 3'd4
+      }, {
+        3'd2, 3'd4
+      }, {
+        3'd3, 3'd4
+      }, {
+        3'd4, 3'd0
+      } :
+      return 1'b1;
+      default: return from == to;
+    endcase
+  endfunction
+
+  logic [191:0] ctx_state_q;
+  logic         ctx_valid_q;
+  int           ctx_changes;
+
+  always_comb begin
+    ctx_changes = 0;
+    for (int i = 0; i < 64; i++) ctx_changes += int'(ctx_state[3*i+:3] != ctx_state_q[3*i+:3]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_valid_q <= 1'b0;
+      ctx_state_q <= '0;
+    end else begin
+      ctx_valid_q <= 1'b1;
+      ctx_state_q <= ctx_state;
+      if (ctx_valid_q) begin
+        a_one_change :
+        assert (ctx_changes <= 1)
+        else $error("more than one context changed state in a cycle");
+        for (int i = 0; i < 64; i++) begin
+          a_legal_edge :
+          assert (legal_edge(ctx_state_q[3*i+:3], ctx_state[3*i+:3]))
+          else $error("illegal state change of context %0d", i);
+        end
+      end
+    end
+  end
+
+  // Page ownership: free, taken from the free list, or owned by one context
+  localparam int PageFree = -2;
+  localparam int PageTaken = -1;
+  int page_owner [512];
+  int pages_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 512; i++) page_owner[i] <= PageTaken;
+      pages_held <= 0;
+    end else begin
+      if (fl_pop && fl_valid) begin
+        a_pop_free :
+        assert (page_owner[fl_page] == PageFree)
+        else $error("page %0d taken twice", fl_page);
+        page_owner[fl_page] <= PageTaken;
+      end
+      if (pt_m_write && pt_m_wdata[9]) begin
+        a_owned_once :
+        assert (page_owner[pt_m_wdata[8:0]] == PageTaken ||
+                (fl_pop && fl_valid && fl_page == pt_m_wdata[8:0]))
+        else $error("page %0d given to a second owner", pt_m_wdata[8:0]);
+        page_owner[pt_m_wdata[8:0]] <= int'(pt_m_ctx);
+      end
+      if (fl_push) begin
+        if (init_done) begin
+          a_push_owned :
+          assert (page_owner[fl_push_page] >= 0)
+          else $error("page %0d freed while not owned", fl_push_page);
+          a_push_by_owner :
+          assert (page_owner[fl_push_page] == (fl_push_r ? int'(rel_ctx) : int'(wlk_ctx)))
+          else $error("page %0d freed by a context that does not own it", fl_push_page);
+        end
+        page_owner[fl_push_page] <= PageFree;
+      end
+      pages_held <= pages_held + int'(fl_pop && fl_valid) - int'(fl_push && init_done);
+      if (init_done) begin
+        a_pages_total :
+        assert (pages_held + int'(fl_count) == 512)
+        else $error("%0d pages held and %0d free", pages_held, fl_count);
+      end
+    end
+  end
 
   // Every packet out is at most its total length, and short exactly when less
   int          pkt_bytes_q;
@@ -133,9 +323,10 @@ module al_ras_chk (
           a_pkt_total :
           assert (pkt_length <= pkt_total)
           else $error("packet longer than its total length");
+          // A datagram with a short fragment is full length but marked short
           a_pkt_short :
-          assert (ras_pkt_tuser[0] == (pkt_length < pkt_total))
-          else $error("short flag does not match the packet length");
+          assert (!(pkt_length < pkt_total) || ras_pkt_tuser[0])
+          else $error("short packet not marked");
           pkt_bytes_q <= 0;
         end else begin
           pkt_bytes_q <= pkt_bytes_q + 8;
@@ -186,5 +377,45 @@ bind al_ras al_ras_chk u_ras_chk (
     .endq_level(u_whole.ras_endq_level),
     .endq_push(u_whole.ras_endq_push),
     .endq_in_ready(u_whole.ras_endq_in_ready),
-    .outq_level(u_merge.ras_outq_level)
+    .outq_level(u_merge.ras_outq_level),
+    .wlk_note_valid(ras_wlk_note_valid),
+    .init_done(ras_init_done),
+    .fl_count(u_pages.ras_fl_count_q),
+    .fl_push(u_pages.ras_fl_push),
+    .fl_push_page(u_pages.ras_fl_push_page),
+    .fl_in_ready(u_pages.ras_fl_in_ready),
+    .fl_pop(ras_fl_pop),
+    .fl_valid(ras_fl_valid),
+    .fl_page(ras_fl_page),
+    .fl_push_r(ras_fl_push_r),
+    .fl_push_w(ras_fl_push_w),
+    .pt_m_write(ras_pt_m_req && ras_pt_m_we),
+    .pt_m_ctx(ras_pt_m_addr[11:6]),
+    .pt_m_wdata(ras_pt_m_wdata),
+    .rel_ctx(u_release.ras_ctx_q),
+    .wlk_ctx(ras_wlk_pin_index),
+    .ctx_state(u_ctx.ras_state_q),
+    .ctx_match(u_ctx.ras_match),
+    .frg_op_valid(ras_frg_op_valid),
+    .frg_op(ras_frg_op),
+    .frg_pin_valid(ras_frg_pin_valid),
+    .frg_pin_index(ras_frg_pin_index),
+    .wlk_start(ras_wlk_op_valid && ras_wlk_op_gnt && ras_wlk_op_ok && !ras_wlk_op),
+    .wlk_op_index(ras_wlk_op_index),
+    .rdy_push(ras_rdy_valid),
+    .rdyq_in_ready(u_release.ras_rdyq_in_ready),
+    .rel_push(u_release.ras_push),
+    .rel_outq_in_ready(u_release.ras_outq_in_ready),
+    .rel_capture(u_release.ras_capture_q),
+    .pt_rdata_valid(ras_pt_rdata[9]),
+    .dgm_tdata(ras_dgm_tdata),
+    .dgm_tkeep(ras_dgm_tkeep),
+    .dgm_tlast(ras_dgm_tlast),
+    .dgm_tvalid(ras_dgm_tvalid),
+    .dgm_tuser(ras_dgm_tuser),
+    .dgm_tready(ras_dgm_tready),
+    .frg_op_index(ras_frg_op_index),
+    .wlk_pin_valid(ras_wlk_pin_valid),
+    .wlk_idle(ras_wlk_idle),
+    .frg_wlk_valid(ras_frg_wlk_valid)
 );

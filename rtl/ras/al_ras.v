@@ -1,11 +1,9 @@
 // al_ras checks the outer IPv4 header of every black packet, passes ESP
-// packets cut-through to al_dec through the whole-packet FIFO, and drops the
-// rest with a count (and, for packets that are not ESP, an exception report).
-// The header parser, the whole-packet path, the drop path and the output
-// merger are separate modules, so that the fragment path (context CAM, page
-// buffer and ready queue) can be added beside the whole-packet path and feed
-// the merger's datagram class. Until then every fragment is dropped as
-// RAS_FRAG_OFF, whatever CTRL.RAS_EN says.
+// packets cut-through to al_dec through the whole-packet FIFO, reassembles ESP
+// fragments when CTRL.RAS_EN is set, and drops the rest with a count (and, for
+// packets that are not ESP, an exception report). Fragments are taken one at a
+// time through the context CAM into the paged buffer, and finished datagrams
+// wait in the ready queue until the merger interleaves them with whole packets.
 module al_ras (
     clk,
     rst_n,
@@ -51,12 +49,9 @@ module al_ras (
   input wire s_black_tvalid;
   output wire s_black_tready;
   input wire csr_init_done;
-  // Reassembly controls, unused until the fragment path is built
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire csr_ras_enable;
   input wire [AL_TIMER_W-1:0] csr_ras_timeout;
   input wire [AL_TIMER_W-1:0] csr_ras_prescale;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire ras_init_done;
   output wire [AL_DATA_W-1:0] ras_pkt_tdata;
   output wire [AL_KEEP_W-1:0] ras_pkt_tkeep;
@@ -77,6 +72,17 @@ module al_ras (
   output wire ras_exc_last;
 
   localparam SNAP_W = 7;
+  localparam NUM_CTX = 64;
+  localparam CTX_W = 6;
+  localparam KEY_W = 2 * 32 + 8 + AL_IDENT_W;
+  localparam OFFSET_W = 13;
+  localparam IHL_W = 4;
+  localparam COUNT_W = 5;
+  localparam PAGE_W = 9;
+  localparam PT_ADDR_W = 12;
+  localparam PT_W = PAGE_W + 1;
+  localparam ROW_W = 14;
+  localparam RDY_W = CTX_W + 2 * AL_LEN_W + 8 + 8 + 1;
 
   // Header parse
   wire [   AL_DATA_W-1:0] ras_prs_tdata;
@@ -85,11 +91,18 @@ module al_ras (
   wire                    ras_prs_tvalid;
   wire                    ras_prs_tready;
   wire                    ras_prs_pass;
+  wire                    ras_prs_frag;
   wire [AL_STAT_ID_W-1:0] ras_prs_drop_id;
   wire                    ras_prs_report;
   wire [    AL_LEN_W-1:0] ras_prs_total;
   wire [      SNAP_W-1:0] ras_prs_snap;
   wire [    AL_LEN_W-1:0] ras_prs_ingress;
+  wire [       KEY_W-1:0] ras_prs_key;
+  wire [    OFFSET_W-1:0] ras_prs_offset;
+  wire                    ras_prs_mf;
+  wire [       IHL_W-1:0] ras_prs_ihl;
+  wire [             7:0] ras_prs_tos;
+  wire [             7:0] ras_prs_ttl;
 
   al_ras_parse u_parse (
       .clk            (clk),
@@ -100,6 +113,7 @@ module al_ras (
       .s_black_tvalid (s_black_tvalid),
       .s_black_tready (s_black_tready),
       .csr_init_done  (csr_init_done),
+      .csr_ras_enable (csr_ras_enable),
       .ras_prs_tdata  (ras_prs_tdata),
       .ras_prs_tkeep  (ras_prs_tkeep),
       .ras_prs_tlast  (ras_prs_tlast),
@@ -110,7 +124,14 @@ module al_ras (
       .ras_prs_report (ras_prs_report),
       .ras_prs_total  (ras_prs_total),
       .ras_prs_snap   (ras_prs_snap),
-      .ras_prs_ingress(ras_prs_ingress)
+      .ras_prs_ingress(ras_prs_ingress),
+      .ras_prs_frag   (ras_prs_frag),
+      .ras_prs_key    (ras_prs_key),
+      .ras_prs_offset (ras_prs_offset),
+      .ras_prs_mf     (ras_prs_mf),
+      .ras_prs_ihl    (ras_prs_ihl),
+      .ras_prs_tos    (ras_prs_tos),
+      .ras_prs_ttl    (ras_prs_ttl)
   );
 
   // Steering by verdict
@@ -118,11 +139,21 @@ module al_ras (
   wire ras_whl_in_tready;
   wire ras_drp_tvalid;
   wire ras_drp_tready;
+  wire ras_frg_tvalid;
+  wire ras_frg_tready;
+  wire ras_prs_block;
   wire ras_prs_fire;
+  wire ras_prs_drop;
+  wire ras_wlk_note_valid;
 
-  assign ras_whl_in_tvalid = ras_prs_tvalid && ras_prs_pass;
-  assign ras_drp_tvalid = ras_prs_tvalid && !ras_prs_pass;
-  assign ras_prs_tready = ras_prs_pass ? ras_whl_in_tready : ras_drp_tready;
+  // The walker owns the drop channel while it counts, so no packet may end then
+  assign ras_prs_block = ras_prs_tlast && ras_wlk_note_valid;
+  assign ras_prs_drop = !ras_prs_pass && !ras_prs_frag;
+  assign ras_whl_in_tvalid = ras_prs_tvalid && ras_prs_pass && !ras_prs_block;
+  assign ras_frg_tvalid = ras_prs_tvalid && ras_prs_frag && !ras_prs_block;
+  assign ras_drp_tvalid = ras_prs_tvalid && ras_prs_drop && !ras_prs_block;
+  assign ras_prs_tready = !ras_prs_block && (ras_prs_pass ? ras_whl_in_tready :
+      ras_prs_frag ? ras_frg_tready : ras_drp_tready);
   assign ras_prs_fire = ras_prs_tvalid && ras_prs_tready;
 
   // Whole-packet path
@@ -169,87 +200,392 @@ module al_ras (
       .ras_exc_last  (ras_exc_last)
   );
 
-  // Datagram class, idle until reassembly is built
+  // Context table
+  wire               ras_frg_lock;
+  wire               ras_ctx_hit;
+  wire [  CTX_W-1:0] ras_ctx_hit_index;
+  wire               ras_ctx_hit_poisoned;
+  wire               ras_ctx_free_any;
+  wire [  CTX_W-1:0] ras_ctx_free_index;
+  wire               ras_ctx_victim_any;
+  wire [  CTX_W-1:0] ras_ctx_victim_index;
+  wire               ras_ctx_page_victim_any;
+  wire [  CTX_W-1:0] ras_ctx_page_victim_index;
+  wire               ras_ctx_done_any;
+  wire               ras_frg_op_valid;
+  wire [        1:0] ras_frg_op;
+  wire [  CTX_W-1:0] ras_frg_op_index;
+  wire               ras_frg_pin_valid;
+  wire [  CTX_W-1:0] ras_frg_pin_index;
+  wire               ras_frg_page_set;
+  wire               ras_rel_op_valid;
+  wire               ras_rel_op;
+  wire [  CTX_W-1:0] ras_rel_op_index;
+  wire               ras_rel_op_gnt;
+  wire [  CTX_W-1:0] ras_rel_key_index;
+  wire [  KEY_W-1:0] ras_rel_key;
+  wire               ras_wlk_op_valid;
+  wire               ras_wlk_op;
+  wire [  CTX_W-1:0] ras_wlk_op_index;
+  wire               ras_wlk_op_gnt;
+  wire               ras_wlk_op_ok;
+  wire               ras_wlk_op_poisoned;
+  wire               ras_wlk_pin_valid;
+  wire [  CTX_W-1:0] ras_wlk_pin_index;
+  wire               ras_wlk_pages_clear;
+  wire [NUM_CTX-1:0] ras_ctx_has_pages;
+  wire               ras_ctx_tmo_valid;
+  wire [  CTX_W-1:0] ras_ctx_tmo_index;
+
+  al_ras_ctx u_ctx (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .csr_ras_timeout          (csr_ras_timeout),
+      .csr_ras_prescale         (csr_ras_prescale),
+      .ras_frg_key              (ras_prs_key),
+      .ras_frg_lock             (ras_frg_lock),
+      .ras_ctx_hit              (ras_ctx_hit),
+      .ras_ctx_hit_index        (ras_ctx_hit_index),
+      .ras_ctx_hit_poisoned     (ras_ctx_hit_poisoned),
+      .ras_ctx_free_any         (ras_ctx_free_any),
+      .ras_ctx_free_index       (ras_ctx_free_index),
+      .ras_ctx_victim_any       (ras_ctx_victim_any),
+      .ras_ctx_victim_index     (ras_ctx_victim_index),
+      .ras_ctx_page_victim_any  (ras_ctx_page_victim_any),
+      .ras_ctx_page_victim_index(ras_ctx_page_victim_index),
+      .ras_ctx_done_any         (ras_ctx_done_any),
+      .ras_frg_op_valid         (ras_frg_op_valid),
+      .ras_frg_op               (ras_frg_op),
+      .ras_frg_op_index         (ras_frg_op_index),
+      .ras_frg_pin_valid        (ras_frg_pin_valid),
+      .ras_frg_pin_index        (ras_frg_pin_index),
+      .ras_frg_page_set         (ras_frg_page_set),
+      .ras_rel_op_valid         (ras_rel_op_valid),
+      .ras_rel_op               (ras_rel_op),
+      .ras_rel_op_index         (ras_rel_op_index),
+      .ras_rel_op_gnt           (ras_rel_op_gnt),
+      .ras_rel_key_index        (ras_rel_key_index),
+      .ras_rel_key              (ras_rel_key),
+      .ras_wlk_op_valid         (ras_wlk_op_valid),
+      .ras_wlk_op               (ras_wlk_op),
+      .ras_wlk_op_index         (ras_wlk_op_index),
+      .ras_wlk_op_gnt           (ras_wlk_op_gnt),
+      .ras_wlk_op_ok            (ras_wlk_op_ok),
+      .ras_wlk_op_poisoned      (ras_wlk_op_poisoned),
+      .ras_wlk_pin_valid        (ras_wlk_pin_valid),
+      .ras_wlk_pin_index        (ras_wlk_pin_index),
+      .ras_wlk_pages_clear      (ras_wlk_pages_clear),
+      .ras_ctx_has_pages        (ras_ctx_has_pages),
+      .ras_ctx_tmo_valid        (ras_ctx_tmo_valid),
+      .ras_ctx_tmo_index        (ras_ctx_tmo_index)
+  );
+
+  // Fragment path
+  wire                    ras_frg_drop;
+  wire [AL_STAT_ID_W-1:0] ras_frg_drop_id;
+  wire                    ras_frg_wlk_valid;
+  wire                    ras_frg_wlk_evict;
+  wire [       CTX_W-1:0] ras_frg_wlk_index;
+  wire [     COUNT_W-1:0] ras_frg_wlk_count;
+  wire [    AL_LEN_W-1:0] ras_frg_wlk_ingress;
+  wire                    ras_wlk_idle;
+  wire                    ras_wlk_ext_req;
+  wire                    ras_wlk_ext_gnt;
+  wire [     COUNT_W-1:0] ras_ext_count;
+  wire [    AL_LEN_W-1:0] ras_ext_ingress;
+  wire                    ras_pt_m_req;
+  wire                    ras_pt_m_we;
+  wire [   PT_ADDR_W-1:0] ras_pt_m_addr;
+  wire [        PT_W-1:0] ras_pt_m_wdata;
+  wire                    ras_pt_r_req;
+  wire                    ras_pt_r_we;
+  wire [   PT_ADDR_W-1:0] ras_pt_r_addr;
+  wire [        PT_W-1:0] ras_pt_r_wdata;
+  wire                    ras_pt_r_gnt;
+  wire                    ras_pt_w_req;
+  wire                    ras_pt_w_we;
+  wire [   PT_ADDR_W-1:0] ras_pt_w_addr;
+  wire [        PT_W-1:0] ras_pt_w_wdata;
+  wire                    ras_pt_w_gnt;
+  wire [        PT_W-1:0] ras_pt_rdata;
+  wire                    ras_fl_valid;
+  wire [      PAGE_W-1:0] ras_fl_page;
+  wire                    ras_fl_pop;
+  wire                    ras_fl_push_r;
+  wire [      PAGE_W-1:0] ras_fl_push_r_page;
+  wire                    ras_fl_push_w;
+  wire [      PAGE_W-1:0] ras_fl_push_w_page;
+  wire                    ras_fl_push_w_ready;
+  wire [        PAGE_W:0] ras_fl_count;
+  wire                    ras_buf_wr_valid;
+  wire [       ROW_W-1:0] ras_buf_wr_row;
+  wire [   AL_DATA_W-1:0] ras_buf_wr_data;
+  wire                    ras_buf_rd_valid;
+  wire [       ROW_W-1:0] ras_buf_rd_row;
+  wire                    ras_buf_rd_gnt;
+  wire [   AL_DATA_W-1:0] ras_buf_rd_data;
+  wire                    ras_rdy_valid;
+  wire [       RDY_W-1:0] ras_rdy_data;
+
+  al_ras_frag u_frag (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ras_frg_tdata            (ras_prs_tdata),
+      .ras_frg_tkeep            (ras_prs_tkeep),
+      .ras_frg_tlast            (ras_prs_tlast),
+      .ras_frg_tvalid           (ras_frg_tvalid),
+      .ras_frg_tready           (ras_frg_tready),
+      .ras_frg_offset           (ras_prs_offset),
+      .ras_frg_mf               (ras_prs_mf),
+      .ras_frg_ihl              (ras_prs_ihl),
+      .ras_frg_total            (ras_prs_total),
+      .ras_frg_tos              (ras_prs_tos),
+      .ras_frg_ttl              (ras_prs_ttl),
+      .ras_frg_ingress          (ras_prs_ingress),
+      .ras_frg_drop             (ras_frg_drop),
+      .ras_frg_drop_id          (ras_frg_drop_id),
+      .ras_frg_lock             (ras_frg_lock),
+      .ras_ctx_hit              (ras_ctx_hit),
+      .ras_ctx_hit_index        (ras_ctx_hit_index),
+      .ras_ctx_hit_poisoned     (ras_ctx_hit_poisoned),
+      .ras_ctx_free_any         (ras_ctx_free_any),
+      .ras_ctx_free_index       (ras_ctx_free_index),
+      .ras_ctx_victim_any       (ras_ctx_victim_any),
+      .ras_ctx_victim_index     (ras_ctx_victim_index),
+      .ras_ctx_page_victim_any  (ras_ctx_page_victim_any),
+      .ras_ctx_page_victim_index(ras_ctx_page_victim_index),
+      .ras_ctx_done_any         (ras_ctx_done_any),
+      .ras_frg_op_valid         (ras_frg_op_valid),
+      .ras_frg_op               (ras_frg_op),
+      .ras_frg_op_index         (ras_frg_op_index),
+      .ras_frg_pin_valid        (ras_frg_pin_valid),
+      .ras_frg_pin_index        (ras_frg_pin_index),
+      .ras_frg_page_set         (ras_frg_page_set),
+      .ras_frg_wlk_valid        (ras_frg_wlk_valid),
+      .ras_frg_wlk_evict        (ras_frg_wlk_evict),
+      .ras_frg_wlk_index        (ras_frg_wlk_index),
+      .ras_frg_wlk_count        (ras_frg_wlk_count),
+      .ras_frg_wlk_ingress      (ras_frg_wlk_ingress),
+      .ras_wlk_idle             (ras_wlk_idle),
+      .ras_wlk_ext_req          (ras_wlk_ext_req),
+      .ras_wlk_ext_index        (ras_wlk_pin_index),
+      .ras_wlk_ext_gnt          (ras_wlk_ext_gnt),
+      .ras_ext_count            (ras_ext_count),
+      .ras_ext_ingress          (ras_ext_ingress),
+      .ras_pt_m_req             (ras_pt_m_req),
+      .ras_pt_m_we              (ras_pt_m_we),
+      .ras_pt_m_addr            (ras_pt_m_addr),
+      .ras_pt_m_wdata           (ras_pt_m_wdata),
+      .ras_pt_rdata             (ras_pt_rdata),
+      .ras_fl_valid             (ras_fl_valid),
+      .ras_fl_page              (ras_fl_page),
+      .ras_fl_pop               (ras_fl_pop),
+      .ras_fl_count             (ras_fl_count),
+      .ras_buf_wr_valid         (ras_buf_wr_valid),
+      .ras_buf_wr_row           (ras_buf_wr_row),
+      .ras_buf_wr_data          (ras_buf_wr_data),
+      .ras_rdy_valid            (ras_rdy_valid),
+      .ras_rdy_data             (ras_rdy_data)
+  );
+
+  // Walker for poisoning, eviction and timeout
+  wire [AL_STAT_ID_W-1:0] ras_wlk_note_id;
+  wire [    AL_LEN_W-1:0] ras_wlk_note_bytes;
+
+  al_ras_walk u_walk (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ras_frg_wlk_valid  (ras_frg_wlk_valid),
+      .ras_frg_wlk_evict  (ras_frg_wlk_evict),
+      .ras_frg_wlk_index  (ras_frg_wlk_index),
+      .ras_frg_wlk_count  (ras_frg_wlk_count),
+      .ras_frg_wlk_ingress(ras_frg_wlk_ingress),
+      .ras_ctx_tmo_valid  (ras_ctx_tmo_valid),
+      .ras_ctx_tmo_index  (ras_ctx_tmo_index),
+      .ras_wlk_idle       (ras_wlk_idle),
+      .ras_wlk_op_valid   (ras_wlk_op_valid),
+      .ras_wlk_op         (ras_wlk_op),
+      .ras_wlk_op_index   (ras_wlk_op_index),
+      .ras_wlk_op_gnt     (ras_wlk_op_gnt),
+      .ras_wlk_op_ok      (ras_wlk_op_ok),
+      .ras_wlk_op_poisoned(ras_wlk_op_poisoned),
+      .ras_wlk_pin_valid  (ras_wlk_pin_valid),
+      .ras_wlk_pin_index  (ras_wlk_pin_index),
+      .ras_wlk_pages_clear(ras_wlk_pages_clear),
+      .ras_ctx_has_pages  (ras_ctx_has_pages),
+      .ras_wlk_ext_req    (ras_wlk_ext_req),
+      .ras_wlk_ext_gnt    (ras_wlk_ext_gnt),
+      .ras_ext_count      (ras_ext_count),
+      .ras_ext_ingress    (ras_ext_ingress),
+      .ras_pt_w_req       (ras_pt_w_req),
+      .ras_pt_w_we        (ras_pt_w_we),
+      .ras_pt_w_addr      (ras_pt_w_addr),
+      .ras_pt_w_wdata     (ras_pt_w_wdata),
+      .ras_pt_w_gnt       (ras_pt_w_gnt),
+      .ras_pt_rdata       (ras_pt_rdata),
+      .ras_fl_push_w      (ras_fl_push_w),
+      .ras_fl_push_w_page (ras_fl_push_w_page),
+      .ras_fl_push_w_ready(ras_fl_push_w_ready),
+      .ras_wlk_note_valid (ras_wlk_note_valid),
+      .ras_wlk_note_id    (ras_wlk_note_id),
+      .ras_wlk_note_bytes (ras_wlk_note_bytes)
+  );
+
+  // Page table, free list and buffer
+  al_ras_pages u_pages (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ras_init_done      (ras_init_done),
+      .ras_pt_m_req       (ras_pt_m_req),
+      .ras_pt_m_we        (ras_pt_m_we),
+      .ras_pt_m_addr      (ras_pt_m_addr),
+      .ras_pt_m_wdata     (ras_pt_m_wdata),
+      .ras_pt_r_req       (ras_pt_r_req),
+      .ras_pt_r_we        (ras_pt_r_we),
+      .ras_pt_r_addr      (ras_pt_r_addr),
+      .ras_pt_r_wdata     (ras_pt_r_wdata),
+      .ras_pt_r_gnt       (ras_pt_r_gnt),
+      .ras_pt_w_req       (ras_pt_w_req),
+      .ras_pt_w_we        (ras_pt_w_we),
+      .ras_pt_w_addr      (ras_pt_w_addr),
+      .ras_pt_w_wdata     (ras_pt_w_wdata),
+      .ras_pt_w_gnt       (ras_pt_w_gnt),
+      .ras_pt_rdata       (ras_pt_rdata),
+      .ras_fl_valid       (ras_fl_valid),
+      .ras_fl_page        (ras_fl_page),
+      .ras_fl_pop         (ras_fl_pop),
+      .ras_fl_push_r      (ras_fl_push_r),
+      .ras_fl_push_r_page (ras_fl_push_r_page),
+      .ras_fl_push_w      (ras_fl_push_w),
+      .ras_fl_push_w_page (ras_fl_push_w_page),
+      .ras_fl_push_w_ready(ras_fl_push_w_ready),
+      .ras_fl_count       (ras_fl_count)
+  );
+
+  al_ras_buf u_buf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ras_buf_wr_valid(ras_buf_wr_valid),
+      .ras_buf_wr_row  (ras_buf_wr_row),
+      .ras_buf_wr_data (ras_buf_wr_data),
+      .ras_buf_rd_valid(ras_buf_rd_valid),
+      .ras_buf_rd_row  (ras_buf_rd_row),
+      .ras_buf_rd_gnt  (ras_buf_rd_gnt),
+      .ras_buf_rd_data (ras_buf_rd_data)
+  );
+
+  // Release of ready datagrams
   wire [    AL_DATA_W-1:0] ras_dgm_tdata;
   wire [    AL_KEEP_W-1:0] ras_dgm_tkeep;
   wire                     ras_dgm_tlast;
   wire                     ras_dgm_tvalid;
   wire [AL_PKT_USER_W-1:0] ras_dgm_tuser;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                     ras_dgm_tready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     ras_dgm_pending;
 
-  assign ras_dgm_tdata  = {AL_DATA_W{1'b0}};
-  assign ras_dgm_tkeep  = {AL_KEEP_W{1'b0}};
-  assign ras_dgm_tlast  = 1'b0;
-  assign ras_dgm_tvalid = 1'b0;
-  assign ras_dgm_tuser  = {AL_PKT_USER_W{1'b0}};
+  al_ras_release u_release (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ras_rdy_valid     (ras_rdy_valid),
+      .ras_rdy_data      (ras_rdy_data),
+      .ras_rel_op_valid  (ras_rel_op_valid),
+      .ras_rel_op        (ras_rel_op),
+      .ras_rel_op_index  (ras_rel_op_index),
+      .ras_rel_op_gnt    (ras_rel_op_gnt),
+      .ras_rel_key_index (ras_rel_key_index),
+      .ras_rel_key       (ras_rel_key),
+      .ras_pt_r_req      (ras_pt_r_req),
+      .ras_pt_r_we       (ras_pt_r_we),
+      .ras_pt_r_addr     (ras_pt_r_addr),
+      .ras_pt_r_wdata    (ras_pt_r_wdata),
+      .ras_pt_r_gnt      (ras_pt_r_gnt),
+      .ras_pt_rdata      (ras_pt_rdata),
+      .ras_fl_push_r     (ras_fl_push_r),
+      .ras_fl_push_r_page(ras_fl_push_r_page),
+      .ras_buf_rd_valid  (ras_buf_rd_valid),
+      .ras_buf_rd_row    (ras_buf_rd_row),
+      .ras_buf_rd_gnt    (ras_buf_rd_gnt),
+      .ras_buf_rd_data   (ras_buf_rd_data),
+      .ras_dgm_tdata     (ras_dgm_tdata),
+      .ras_dgm_tkeep     (ras_dgm_tkeep),
+      .ras_dgm_tlast     (ras_dgm_tlast),
+      .ras_dgm_tvalid    (ras_dgm_tvalid),
+      .ras_dgm_tuser     (ras_dgm_tuser),
+      .ras_dgm_tready    (ras_dgm_tready),
+      .ras_dgm_pending   (ras_dgm_pending)
+  );
 
   // Output merger
   al_ras_merge u_merge (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ras_whl_tdata (ras_whl_tdata),
-      .ras_whl_tkeep (ras_whl_tkeep),
-      .ras_whl_tlast (ras_whl_tlast),
-      .ras_whl_tvalid(ras_whl_tvalid),
-      .ras_whl_tuser (ras_whl_tuser),
-      .ras_whl_tready(ras_whl_tready),
-      .ras_dgm_tdata (ras_dgm_tdata),
-      .ras_dgm_tkeep (ras_dgm_tkeep),
-      .ras_dgm_tlast (ras_dgm_tlast),
-      .ras_dgm_tvalid(ras_dgm_tvalid),
-      .ras_dgm_tuser (ras_dgm_tuser),
-      .ras_dgm_tready(ras_dgm_tready),
-      .ras_pkt_tdata (ras_pkt_tdata),
-      .ras_pkt_tkeep (ras_pkt_tkeep),
-      .ras_pkt_tlast (ras_pkt_tlast),
-      .ras_pkt_tvalid(ras_pkt_tvalid),
-      .ras_pkt_tuser (ras_pkt_tuser),
-      .dec_pkt_tready(dec_pkt_tready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ras_whl_tdata  (ras_whl_tdata),
+      .ras_whl_tkeep  (ras_whl_tkeep),
+      .ras_whl_tlast  (ras_whl_tlast),
+      .ras_whl_tvalid (ras_whl_tvalid),
+      .ras_whl_tuser  (ras_whl_tuser),
+      .ras_whl_tready (ras_whl_tready),
+      .ras_dgm_tdata  (ras_dgm_tdata),
+      .ras_dgm_tkeep  (ras_dgm_tkeep),
+      .ras_dgm_tlast  (ras_dgm_tlast),
+      .ras_dgm_tvalid (ras_dgm_tvalid),
+      .ras_dgm_tuser  (ras_dgm_tuser),
+      .ras_dgm_tready (ras_dgm_tready),
+      .ras_dgm_pending(ras_dgm_pending),
+      .ras_pkt_tdata  (ras_pkt_tdata),
+      .ras_pkt_tkeep  (ras_pkt_tkeep),
+      .ras_pkt_tlast  (ras_pkt_tlast),
+      .ras_pkt_tvalid (ras_pkt_tvalid),
+      .ras_pkt_tuser  (ras_pkt_tuser),
+      .dec_pkt_tready (dec_pkt_tready)
   );
 
-  // Statistics at each packet's tlast
-  reg                    ras_rx_q;
-  reg                    ras_drop_q;
-  reg [AL_STAT_ID_W-1:0] ras_drop_id_q;
-  reg [    AL_LEN_W-1:0] ras_bytes_q;
+  // Statistics. Stored fragments that are poisoned, evicted or timed out count
+  // under that reason, and their ingress bytes go to RAS_DROP_BYTES with the
+  // first count, so the inbound byte balance holds.
+  reg                     ras_rx_q;
+  reg  [    AL_LEN_W-1:0] ras_rx_bytes_q;
+  reg                     ras_drop_q;
+  reg  [AL_STAT_ID_W-1:0] ras_drop_id_q;
+  reg  [    AL_LEN_W-1:0] ras_drop_bytes_q;
+  reg                     ras_note_q;
+  wire                    ras_pkt_end;
+  wire                    ras_pkt_drop;
+
+  assign ras_pkt_end  = ras_prs_fire && ras_prs_tlast;
+  assign ras_pkt_drop = ras_pkt_end && (ras_prs_drop || (ras_prs_frag && ras_frg_drop));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_rx_q      <= 1'b0;
-      ras_drop_q    <= 1'b0;
-      ras_drop_id_q <= {AL_STAT_ID_W{1'b0}};
-      ras_bytes_q   <= {AL_LEN_W{1'b0}};
+      ras_rx_q         <= 1'b0;
+      ras_rx_bytes_q   <= {AL_LEN_W{1'b0}};
+      ras_drop_q       <= 1'b0;
+      ras_drop_id_q    <= {AL_STAT_ID_W{1'b0}};
+      ras_drop_bytes_q <= {AL_LEN_W{1'b0}};
+      ras_note_q       <= 1'b0;
     end else begin
-      ras_rx_q   <= ras_prs_fire && ras_prs_tlast;
-      ras_drop_q <= ras_prs_fire && ras_prs_tlast && !ras_prs_pass;
-      if (ras_prs_fire && ras_prs_tlast) begin
-        ras_drop_id_q <= ras_prs_drop_id;
-        ras_bytes_q   <= ras_prs_ingress;
+      ras_rx_q   <= ras_pkt_end;
+      ras_drop_q <= ras_pkt_drop || ras_wlk_note_valid;
+      ras_note_q <= ras_dgm_tvalid && ras_dgm_tready && ras_dgm_tlast;
+      if (ras_pkt_end) begin
+        ras_rx_bytes_q <= ras_prs_ingress;
+      end
+      if (ras_wlk_note_valid) begin
+        ras_drop_id_q    <= ras_wlk_note_id;
+        ras_drop_bytes_q <= ras_wlk_note_bytes;
+      end else if (ras_pkt_drop) begin
+        ras_drop_id_q    <= ras_prs_frag ? ras_frg_drop_id : ras_prs_drop_id;
+        ras_drop_bytes_q <= ras_prs_ingress;
       end
     end
   end
 
   assign ras_stat_rx_valid   = ras_rx_q;
-  assign ras_stat_rx_bytes   = ras_bytes_q;
+  assign ras_stat_rx_bytes   = ras_rx_bytes_q;
   assign ras_stat_drop_valid = ras_drop_q;
   assign ras_stat_drop_id    = ras_drop_id_q;
-  assign ras_stat_drop_bytes = ras_bytes_q;
-  assign ras_stat_note_valid = 1'b0;
-  assign ras_stat_note_id    = {AL_STAT_ID_W{1'b0}};
-
-  // Nothing to clear after reset yet
-  reg ras_init_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ras_init_q <= 1'b0;
-    end else begin
-      ras_init_q <= 1'b1;
-    end
-  end
-
-  assign ras_init_done = ras_init_q;
+  assign ras_stat_drop_bytes = ras_drop_bytes_q;
+  assign ras_stat_note_valid = ras_note_q;
+  assign ras_stat_note_id    = AL_ST_RAS_REASSEMBLED;
 
 endmodule

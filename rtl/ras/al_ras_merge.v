@@ -1,8 +1,9 @@
 // The merger switches between the whole-packet class and the reassembled
-// datagram class only at packet boundaries. When both have a packet waiting it
-// takes the class that is behind in bytes, using one signed deficit that
-// counts whole-packet bytes up and datagram bytes down and is clamped to one
-// largest datagram each way, so an idle class cannot bank more credit.
+// datagram class only at packet boundaries, and when both are waiting it takes
+// the class that is behind in bytes by one signed deficit (whole bytes up,
+// datagram bytes down). An idle class may not bank more than one largest
+// datagram of credit. A pending datagram is overtaken by at most 128 whole
+// packets and then leaves next, with the bytes it borrows kept in the deficit.
 module al_ras_merge (
     clk,
     rst_n,
@@ -18,6 +19,7 @@ module al_ras_merge (
     ras_dgm_tvalid,
     ras_dgm_tuser,
     ras_dgm_tready,
+    ras_dgm_pending,
     ras_pkt_tdata,
     ras_pkt_tkeep,
     ras_pkt_tlast,
@@ -45,6 +47,7 @@ module al_ras_merge (
   input wire ras_dgm_tvalid;
   input wire [AL_PKT_USER_W-1:0] ras_dgm_tuser;
   output wire ras_dgm_tready;
+  input wire ras_dgm_pending;
   output wire [AL_DATA_W-1:0] ras_pkt_tdata;
   output wire [AL_KEEP_W-1:0] ras_pkt_tkeep;
   output wire ras_pkt_tlast;
@@ -55,9 +58,12 @@ module al_ras_merge (
   localparam OUTQ_DEPTH = 2;
   localparam OUTQ_LEVEL_W = $clog2(OUTQ_DEPTH) + 1;
   localparam OUTQ_W = AL_DATA_W + AL_KEEP_W + 1 + AL_PKT_USER_W;
-  localparam DEFICIT_W = 16;
+  localparam DEFICIT_W = 20;
+  localparam OVERTAKE_W = 8;
+  localparam [OVERTAKE_W-1:0] OVERTAKE_MAX = 8'd128;
   localparam BYTES_W = 4;
   localparam [DEFICIT_W-1:0] QUANTUM = AL_MAX_DATAGRAM;
+  localparam [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
   localparam CLASS_WHOLE = 1'b0;
   localparam CLASS_DATAGRAM = 1'b1;
 
@@ -75,6 +81,11 @@ module al_ras_merge (
   reg                             ras_busy_q;
   reg                             ras_class_q;
   reg signed  [    DEFICIT_W-1:0] ras_deficit_q;
+  reg         [   OVERTAKE_W-1:0] ras_overtake_q;
+  wire                            ras_forced;
+  wire                            ras_idle_other;
+  reg signed  [    DEFICIT_W-1:0] ras_deficit_bound;
+  wire signed [      DEFICIT_W:0] ras_bound_wide;
 
   wire                            ras_pick;
   wire                            ras_class;
@@ -86,11 +97,12 @@ module al_ras_merge (
   wire                            ras_outq_in_ready;
   wire                            ras_in_fire;
   wire signed [    DEFICIT_W-1:0] ras_beat_bytes;
-  wire signed [    DEFICIT_W-1:0] ras_deficit_next;
+  wire signed [      DEFICIT_W:0] ras_deficit_next;
 
-  // Class choice at a packet boundary
-  assign ras_pick = (ras_whl_tvalid && ras_dgm_tvalid) ?
-      (ras_deficit_q > 0 ? CLASS_DATAGRAM : CLASS_WHOLE) :
+  // Class choice at a packet boundary; at the overtaking limit the merger waits for the datagram
+  assign ras_forced = ras_dgm_pending && (ras_overtake_q == OVERTAKE_MAX);
+  assign ras_pick = (ras_forced || (ras_whl_tvalid && ras_dgm_tvalid)) ?
+      ((ras_forced || ras_deficit_q > 0) ? CLASS_DATAGRAM : CLASS_WHOLE) :
       (ras_dgm_tvalid ? CLASS_DATAGRAM : CLASS_WHOLE);
   assign ras_class = ras_busy_q ? ras_class_q : ras_pick;
 
@@ -105,23 +117,52 @@ module al_ras_merge (
 
   // Byte-fair deficit
   assign ras_beat_bytes = {{(DEFICIT_W - BYTES_W) {1'b0}}, keep_bytes(ras_in_keep)};
-  assign ras_deficit_next = (ras_class == CLASS_DATAGRAM) ? ras_deficit_q - ras_beat_bytes :
-      ras_deficit_q + ras_beat_bytes;
+  assign ras_deficit_next = (ras_class == CLASS_DATAGRAM) ?
+      {ras_deficit_q[DEFICIT_W-1], ras_deficit_q} - {ras_beat_bytes[DEFICIT_W-1], ras_beat_bytes} :
+      {ras_deficit_q[DEFICIT_W-1], ras_deficit_q} + {ras_beat_bytes[DEFICIT_W-1], ras_beat_bytes};
+  assign ras_idle_other = (ras_class == CLASS_DATAGRAM) ? !ras_whl_tvalid : !ras_dgm_pending;
+
+  // An idle class keeps at most one datagram of credit, but a debt already owed is never cut
+  always @(*) begin
+    if (ras_class == CLASS_DATAGRAM) begin
+      if (!ras_idle_other || (ras_deficit_q < -$signed(QUANTUM))) begin
+        ras_deficit_bound = -$signed(DEFICIT_MAX);
+      end else begin
+        ras_deficit_bound = -$signed(QUANTUM);
+      end
+    end else begin
+      if (!ras_idle_other || (ras_deficit_q > $signed(QUANTUM))) begin
+        ras_deficit_bound = $signed(DEFICIT_MAX);
+      end else begin
+        ras_deficit_bound = $signed(QUANTUM);
+      end
+    end
+  end
+
+  assign ras_bound_wide = $signed({ras_deficit_bound[DEFICIT_W-1], ras_deficit_bound});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_busy_q    <= 1'b0;
-      ras_class_q   <= CLASS_WHOLE;
-      ras_deficit_q <= {DEFICIT_W{1'b0}};
+      ras_busy_q     <= 1'b0;
+      ras_class_q    <= CLASS_WHOLE;
+      ras_deficit_q  <= {DEFICIT_W{1'b0}};
+      ras_overtake_q <= {OVERTAKE_W{1'b0}};
     end else if (ras_in_fire) begin
       ras_busy_q  <= !ras_in_last;
       ras_class_q <= ras_class;
-      if (ras_deficit_next > $signed(QUANTUM)) begin
-        ras_deficit_q <= $signed(QUANTUM);
-      end else if (ras_deficit_next < -$signed(QUANTUM)) begin
-        ras_deficit_q <= -$signed(QUANTUM);
+      if ((ras_class == CLASS_DATAGRAM) ? (ras_deficit_next < ras_bound_wide) :
+          (ras_deficit_next > ras_bound_wide)) begin
+        ras_deficit_q <= ras_deficit_bound;
       end else begin
-        ras_deficit_q <= ras_deficit_next;
+        ras_deficit_q <= ras_deficit_next[DEFICIT_W-1:0];
+      end
+      // Whole packets started while a datagram waits
+      if (!ras_busy_q) begin
+        if (ras_class == CLASS_DATAGRAM) begin
+          ras_overtake_q <= {OVERTAKE_W{1'b0}};
+        end else if (ras_dgm_pending) begin
+          ras_overtake_q <= ras_overtake_q + 1'b1;
+        end
       end
     end
   end

@@ -1,6 +1,7 @@
 // Every beat from black in goes into a short beat queue while the parser checks
 // the outer header as it passes, and once the header is complete (or the
-// stream has ended inside it) the packet's verdict goes into a verdict queue.
+// stream has ended inside it) the packet's verdict, with the fields that
+// reassembly needs and CTRL.RAS_EN as sampled then, goes into a verdict queue.
 // Beats leave the beat queue only with their verdict alongside. A packet that
 // is not ESP waits for its first 64 bytes too, because its exception report
 // gives their count in the first beat.
@@ -13,6 +14,7 @@ module al_ras_parse (
     s_black_tvalid,
     s_black_tready,
     csr_init_done,
+    csr_ras_enable,
     ras_prs_tdata,
     ras_prs_tkeep,
     ras_prs_tlast,
@@ -23,7 +25,14 @@ module al_ras_parse (
     ras_prs_report,
     ras_prs_total,
     ras_prs_snap,
-    ras_prs_ingress
+    ras_prs_ingress,
+    ras_prs_frag,
+    ras_prs_key,
+    ras_prs_offset,
+    ras_prs_mf,
+    ras_prs_ihl,
+    ras_prs_tos,
+    ras_prs_ttl
 );
 
   // Most shared constants belong to other units
@@ -32,6 +41,11 @@ module al_ras_parse (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SNAP_W = 7;
+  localparam ADDR_W = 32;
+  localparam KEY_W = 2 * ADDR_W + 8 + AL_IDENT_W;
+  localparam OFFSET_W = 13;
+  localparam IHL_W = 4;
+  localparam FIELDS_W = KEY_W + OFFSET_W + 1 + 8 + 8;
 
   input wire clk;
   input wire rst_n;
@@ -41,6 +55,7 @@ module al_ras_parse (
   input wire s_black_tvalid;
   output wire s_black_tready;
   input wire csr_init_done;
+  input wire csr_ras_enable;
   output wire [AL_DATA_W-1:0] ras_prs_tdata;
   output wire [AL_KEEP_W-1:0] ras_prs_tkeep;
   output wire ras_prs_tlast;
@@ -52,12 +67,19 @@ module al_ras_parse (
   output wire [AL_LEN_W-1:0] ras_prs_total;
   output wire [SNAP_W-1:0] ras_prs_snap;
   output wire [AL_LEN_W-1:0] ras_prs_ingress;
+  output wire ras_prs_frag;
+  output wire [KEY_W-1:0] ras_prs_key;
+  output wire [OFFSET_W-1:0] ras_prs_offset;
+  output wire ras_prs_mf;
+  output wire [IHL_W-1:0] ras_prs_ihl;
+  output wire [7:0] ras_prs_tos;
+  output wire [7:0] ras_prs_ttl;
 
   localparam BEATQ_DEPTH = 8;
   localparam BEATQ_W = AL_DATA_W + AL_KEEP_W + 1;
   localparam BEATQ_LEVEL_W = $clog2(BEATQ_DEPTH) + 1;
   localparam VERDQ_DEPTH = 8;
-  localparam VERDQ_W = 1 + AL_STAT_ID_W + 1 + AL_LEN_W + SNAP_W;
+  localparam VERDQ_W = 2 + AL_STAT_ID_W + 1 + AL_LEN_W + SNAP_W + IHL_W + FIELDS_W;
   localparam VERDQ_LEVEL_W = $clog2(VERDQ_DEPTH) + 1;
 
   // Header fields
@@ -66,7 +88,6 @@ module al_ras_parse (
   localparam ACC_W = WORD_W + 5;
   localparam BEAT_W = 4;
   localparam BYTES_W = 4;
-  localparam IHL_W = 4;
   localparam [IHL_W-1:0] IHL_MIN = 4'd5;
   localparam [3:0] IPV4_VERSION = 4'd4;
   localparam [BEAT_W-1:0] BEAT_SAT = 4'd8;
@@ -76,6 +97,7 @@ module al_ras_parse (
   localparam [WORD_W-1:0] MAX_TOTAL = AL_MAX_DATAGRAM;
   localparam [WORD_W:0] FOLDED_OK = {1'b0, {WORD_W{1'b1}}};
   localparam [BEAT_W-1:0] PROTO_BEAT = 4'd1;
+  localparam [BEAT_W-1:0] DST_BEAT = 4'd2;
 
   // Bit positions in the first two beats
   localparam VERSION_LSB = 4;
@@ -87,6 +109,19 @@ module al_ras_parse (
   localparam OFFSET_HI_W = 5;
   localparam OFFSET_LO_LSB = 56;
   localparam PROTO_LSB = 8;
+  localparam TOS_LSB = 8;
+  localparam TTL_LSB = 0;
+  localparam IDENT_LSB = 32;
+  localparam SRC_LSB = 32;
+  localparam DST_LSB = 0;
+
+  // Big-endian numbers from stream bytes
+  function [ADDR_W-1:0] be32;
+    input [ADDR_W-1:0] bytes;
+    begin
+      be32 = {bytes[7:0], bytes[15:8], bytes[23:16], bytes[31:24]};
+    end
+  endfunction
 
   function [BYTES_W-1:0] keep_bytes;
     input [AL_KEEP_W-1:0] keep;
@@ -129,22 +164,33 @@ module al_ras_parse (
   );
 
   // Field capture
-  reg  [ BEAT_W-1:0] ras_beat_q;
-  reg                ras_decided_q;
-  reg  [        3:0] ras_version_q;
-  reg  [  IHL_W-1:0] ras_ihl_q;
-  reg  [ WORD_W-1:0] ras_total_q;
-  reg                ras_fragment_q;
-  reg  [        7:0] ras_proto_q;
+  reg  [    BEAT_W-1:0] ras_beat_q;
+  reg                   ras_decided_q;
+  reg  [           3:0] ras_version_q;
+  reg  [     IHL_W-1:0] ras_ihl_q;
+  reg  [    WORD_W-1:0] ras_total_q;
+  reg                   ras_fragment_q;
+  reg  [           7:0] ras_proto_q;
+  reg  [           7:0] ras_tos_q;
+  reg  [AL_IDENT_W-1:0] ras_ident_q;
+  reg                   ras_mf_q;
+  reg  [  OFFSET_W-1:0] ras_offset_q;
+  reg  [           7:0] ras_ttl_q;
+  reg  [    ADDR_W-1:0] ras_src_q;
+  reg  [    ADDR_W-1:0] ras_dst_q;
+  wire [    ADDR_W-1:0] ras_dst;
+  wire [    ADDR_W-1:0] ras_src_bus;
+  wire [    ADDR_W-1:0] ras_dst_bus;
+  wire [  FIELDS_W-1:0] ras_fields;
 
-  wire               ras_first;
-  wire [  IHL_W-1:0] ras_ihl_eff;
-  wire [ BEAT_W-1:0] ras_hdr_last_beat;
-  wire               ras_not_esp_q;
-  wire               ras_decide;
-  wire [BYTES_W-1:0] ras_in_bytes;
-  wire [        6:0] ras_seen_bytes;
-  wire               ras_ended;
+  wire                  ras_first;
+  wire [     IHL_W-1:0] ras_ihl_eff;
+  wire [    BEAT_W-1:0] ras_hdr_last_beat;
+  wire                  ras_not_esp_q;
+  wire                  ras_decide;
+  wire [   BYTES_W-1:0] ras_in_bytes;
+  wire [           6:0] ras_seen_bytes;
+  wire                  ras_ended;
 
   assign ras_first = (ras_beat_q == {BEAT_W{1'b0}});
   assign ras_ihl_eff = (ras_ihl_q < IHL_MIN) ? IHL_MIN : ras_ihl_q;
@@ -153,6 +199,14 @@ module al_ras_parse (
   assign ras_in_bytes = keep_bytes(s_black_tkeep);
   assign ras_seen_bytes = {ras_beat_q[2:0], 3'b000} + {3'b000, ras_in_bytes};
   assign ras_ended = (ras_beat_q < FIELDS_BEAT) || (ras_seen_bytes < {1'b0, ras_ihl_q, 2'b00});
+
+  // The destination is still on the bus when a 20-byte header decides
+  assign ras_src_bus = be32(s_black_tdata[SRC_LSB+:ADDR_W]);
+  assign ras_dst_bus = be32(s_black_tdata[DST_LSB+:ADDR_W]);
+  assign ras_dst = (ras_beat_q == DST_BEAT) ? ras_dst_bus : ras_dst_q;
+  assign ras_fields = {
+    ras_src_q, ras_dst, ras_proto_q, ras_ident_q, ras_offset_q, ras_mf_q, ras_tos_q, ras_ttl_q
+  };
 
   // A non-ESP packet decides at beat 7 or its end, so the report knows its snapshot size
   assign ras_decide = ras_in_fire && !ras_decided_q &&
@@ -168,6 +222,13 @@ module al_ras_parse (
       ras_total_q    <= {WORD_W{1'b0}};
       ras_fragment_q <= 1'b0;
       ras_proto_q    <= 8'd0;
+      ras_tos_q      <= 8'd0;
+      ras_ident_q    <= {AL_IDENT_W{1'b0}};
+      ras_mf_q       <= 1'b0;
+      ras_offset_q   <= {OFFSET_W{1'b0}};
+      ras_ttl_q      <= 8'd0;
+      ras_src_q      <= {ADDR_W{1'b0}};
+      ras_dst_q      <= {ADDR_W{1'b0}};
     end else if (ras_in_fire) begin
       if (s_black_tlast) begin
         ras_beat_q    <= {BEAT_W{1'b0}};
@@ -187,9 +248,20 @@ module al_ras_parse (
         ras_fragment_q <= s_black_tdata[MF_BIT] ||
             (s_black_tdata[OFFSET_HI_LSB+:OFFSET_HI_W] != {OFFSET_HI_W{1'b0}}) ||
             (s_black_tdata[OFFSET_LO_LSB+:8] != 8'd0);
+        ras_tos_q <= s_black_tdata[TOS_LSB+:8];
+        ras_ident_q <= {s_black_tdata[IDENT_LSB+:8], s_black_tdata[IDENT_LSB+8+:8]};
+        ras_mf_q <= s_black_tdata[MF_BIT];
+        ras_offset_q <= {
+          s_black_tdata[OFFSET_HI_LSB+:OFFSET_HI_W], s_black_tdata[OFFSET_LO_LSB+:8]
+        };
       end
       if (ras_beat_q == PROTO_BEAT) begin
         ras_proto_q <= s_black_tdata[PROTO_LSB+:8];
+        ras_ttl_q   <= s_black_tdata[TTL_LSB+:8];
+        ras_src_q   <= ras_src_bus;
+      end
+      if (ras_beat_q == DST_BEAT) begin
+        ras_dst_q <= ras_dst_bus;
       end
     end
   end
@@ -209,18 +281,19 @@ module al_ras_parse (
   end
 
   // Stage 1: pair sums and the decision record
-  reg              ras_sum_en_s1;
-  reg              ras_sum_first_s1;
-  reg [  WORD_W:0] ras_pair0_s1;
-  reg [  WORD_W:0] ras_pair1_s1;
-  reg              ras_dec_s1;
-  reg              ras_ended_s1;
-  reg [       3:0] ras_version_s1;
-  reg [ IHL_W-1:0] ras_ihl_s1;
-  reg [WORD_W-1:0] ras_total_s1;
-  reg              ras_fragment_s1;
-  reg              ras_not_esp_s1;
-  reg [SNAP_W-1:0] ras_snap_s1;
+  reg                ras_sum_en_s1;
+  reg                ras_sum_first_s1;
+  reg [    WORD_W:0] ras_pair0_s1;
+  reg [    WORD_W:0] ras_pair1_s1;
+  reg                ras_dec_s1;
+  reg                ras_ended_s1;
+  reg [         3:0] ras_version_s1;
+  reg [   IHL_W-1:0] ras_ihl_s1;
+  reg [  WORD_W-1:0] ras_total_s1;
+  reg                ras_fragment_s1;
+  reg                ras_not_esp_s1;
+  reg [  SNAP_W-1:0] ras_snap_s1;
+  reg [FIELDS_W-1:0] ras_fields_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,6 +309,7 @@ module al_ras_parse (
       ras_fragment_s1  <= 1'b0;
       ras_not_esp_s1   <= 1'b0;
       ras_snap_s1      <= {SNAP_W{1'b0}};
+      ras_fields_s1    <= {FIELDS_W{1'b0}};
     end else begin
       ras_sum_en_s1    <= ras_in_fire;
       ras_sum_first_s1 <= ras_first;
@@ -250,20 +324,22 @@ module al_ras_parse (
         ras_fragment_s1 <= ras_fragment_q;
         ras_not_esp_s1  <= ras_not_esp_q;
         ras_snap_s1     <= s_black_tlast ? ras_seen_bytes : SNAP_FULL;
+        ras_fields_s1   <= ras_fields;
       end
     end
   end
 
   // Stage 2: running sum
-  reg [ ACC_W-1:0] ras_acc_s2;
-  reg              ras_dec_s2;
-  reg              ras_ended_s2;
-  reg [       3:0] ras_version_s2;
-  reg [ IHL_W-1:0] ras_ihl_s2;
-  reg [WORD_W-1:0] ras_total_s2;
-  reg              ras_fragment_s2;
-  reg              ras_not_esp_s2;
-  reg [SNAP_W-1:0] ras_snap_s2;
+  reg [   ACC_W-1:0] ras_acc_s2;
+  reg                ras_dec_s2;
+  reg                ras_ended_s2;
+  reg [         3:0] ras_version_s2;
+  reg [   IHL_W-1:0] ras_ihl_s2;
+  reg [  WORD_W-1:0] ras_total_s2;
+  reg                ras_fragment_s2;
+  reg                ras_not_esp_s2;
+  reg [  SNAP_W-1:0] ras_snap_s2;
+  reg [FIELDS_W-1:0] ras_fields_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,6 +352,7 @@ module al_ras_parse (
       ras_fragment_s2 <= 1'b0;
       ras_not_esp_s2  <= 1'b0;
       ras_snap_s2     <= {SNAP_W{1'b0}};
+      ras_fields_s2   <= {FIELDS_W{1'b0}};
     end else begin
       if (ras_sum_en_s1) begin
         ras_acc_s2 <= (ras_sum_first_s1 ? {ACC_W{1'b0}} : ras_acc_s2) +
@@ -291,6 +368,7 @@ module al_ras_parse (
         ras_fragment_s2 <= ras_fragment_s1;
         ras_not_esp_s2  <= ras_not_esp_s1;
         ras_snap_s2     <= ras_snap_s1;
+        ras_fields_s2   <= ras_fields_s1;
       end
     end
   end
@@ -300,6 +378,7 @@ module al_ras_parse (
   wire                     ras_csum_ok;
   wire                     ras_malformed;
   wire                     ras_pass;
+  wire                     ras_frag;
   wire [       SNAP_W-1:0] ras_snap;
   wire                     ras_report;
   wire [ AL_STAT_ID_W-1:0] ras_drop_id;
@@ -320,6 +399,7 @@ module al_ras_parse (
       (ras_ihl_s2 < IHL_MIN) || !ras_csum_ok ||
       (ras_total_s2 < {10'd0, ras_ihl_s2, 2'b00}) || (ras_total_s2 > MAX_TOTAL);
   assign ras_pass = !ras_malformed && !ras_not_esp_s2 && !ras_fragment_s2;
+  assign ras_frag = !ras_malformed && !ras_not_esp_s2 && ras_fragment_s2 && csr_ras_enable;
   assign ras_report = !ras_malformed && ras_not_esp_s2;
   // The snapshot never reaches beyond the total length
   assign ras_snap = (ras_total_s2 < {{(WORD_W - SNAP_W) {1'b0}}, ras_snap_s2}) ?
@@ -335,7 +415,16 @@ module al_ras_parse (
       .rst_n(rst_n),
       .in_valid(ras_dec_s2),
       .in_ready(ras_verdq_in_ready),
-      .in_data({ras_pass, ras_drop_id, ras_report, ras_total_s2[AL_LEN_W-1:0], ras_snap}),
+      .in_data({
+        ras_pass,
+        ras_frag,
+        ras_drop_id,
+        ras_report,
+        ras_total_s2[AL_LEN_W-1:0],
+        ras_snap,
+        ras_ihl_s2,
+        ras_fields_s2
+      }),
       .out_valid(ras_verdq_valid),
       .out_ready(ras_verdq_pop),
       .out_data(ras_verdq_data),
@@ -347,7 +436,8 @@ module al_ras_parse (
   wire                ras_prs_fire;
 
   assign {ras_prs_tlast, ras_prs_tkeep, ras_prs_tdata} = ras_beatq_data;
-  assign {ras_prs_pass, ras_prs_drop_id, ras_prs_report, ras_prs_total, ras_prs_snap} =
+  assign {ras_prs_pass, ras_prs_frag, ras_prs_drop_id, ras_prs_report, ras_prs_total, ras_prs_snap,
+          ras_prs_ihl, ras_prs_key, ras_prs_offset, ras_prs_mf, ras_prs_tos, ras_prs_ttl} =
       ras_verdq_data;
   assign ras_prs_tvalid = ras_beatq_valid && ras_verdq_valid;
   assign ras_prs_fire = ras_prs_tvalid && ras_prs_tready;
