@@ -35,14 +35,15 @@ First review
      - high
      - The whole-packet path is cut-through. al_ras trims and marks short
        streams, and al_dec completes them with filler and drops them once.
-     - peer_inbound; black_short_long; unit/ras:jumbo
+     - peer_inbound; black_short_long; unit/ras:jumbo_cut_through
    * - Eviction, timeout, completion and release could act on one context
        together, freeing pages twice.
      - high
      - One context state in flops behind one arbitrated port, a pinned
        context while it is written, completion ahead of timeout, one free
        walk.
-     - *not written* (reassembly)
+     - unit/ras:timeout_during_write, unit/ras:evict_during_write, the page
+       ownership assertions of al_ras_chk
    * - Changing the MTU or DF policy needed an install, which reset the
        sequence number and repeated nonces under one key.
      - high
@@ -61,7 +62,7 @@ First review
      - high
      - Longer streams are trimmed. A short stream completes its ESP
        packets with the abort mark on black out and counts once.
-     - red_short_long; unit/enc:random; unit/frg:random
+     - red_short_long; unit/enc:random; unit/frg:abort_marking
    * - The commit checked only the window bit, so after a large jump a
        reordered or copied old packet was accepted.
      - high
@@ -71,13 +72,13 @@ First review
        reached the byte total with a hole and leaked pages.
      - high
      - End-consistency rules poison such a context.
-     - *not written* (reassembly)
+     - unit/ras:fragment_rules (all six orders)
    * - 64 open 9,198-byte datagrams need 2,304 pages against 512, so the
        stated reassembly test could not pass with a full permutation.
      - high
      - The test draws from a window of at most eight open datagrams, and
        the full permutation is the exhaustion case.
-     - *not written* (reassembly)
+     - unit/ras:reassembly_64, unit/ras:buffer_exhaustion
    * - With the ingress FIFO inside gated al_enc, a packet after a long gap
        met tready low while the unit woke.
      - medium
@@ -88,7 +89,7 @@ First review
        SPIs from captures cannot be chosen again.
      - medium
      - Two-choice hashing over 256 buckets of four ways.
-     - unit/sad
+     - unit/sad:table
    * - The plan claimed that light traffic stays on two lanes, but each
        packet's prefill spreads over up to eight.
      - low
@@ -120,7 +121,7 @@ Second review
      - high
      - A ready datagram is overtaken by at most 128 whole packets, and the
        borrowed bytes stay in the deficit.
-     - *not written* (reassembly)
+     - unit/ras:overtake_limit
    * - Red in could accept 42 minimum frames while only four descriptors
        existed, so packets and SA indices came apart when black out
        stalled.
@@ -132,10 +133,12 @@ Second review
      - high
      - Black in stalls while completed datagrams hold pages, and eviction
        happens only when none does.
-     - *not written* (reassembly)
+     - unit/ras:evict_during_write, unit/ras:buffer_exhaustion (no direct
+       test yet of a stall with completed datagrams waiting, see
+       :doc:`known_issues`)
    * - A deleted SA left its SPI in the table, and a refused rekey had
        already overwritten the live SA.
      - high
      - Delete and replacement remove the old SPI, and an install checks
        for a duplicate and a free way before it writes anything.
-     - delete_reinstall; rekey_refused; unit/sad
+     - delete_reinstall; rekey_refused; unit/sad:table

@@ -1,0 +1,54 @@
+Known issues
+============
+
+This list holds every failing test, missed target, missing feature and
+known weakness of the design on this branch, one line and a reason each.
+
+Features not built yet
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason and state
+   * - Power control and clock enables
+     - al_pwr_csr has no power controller yet. No unit clock is gated
+       except the AES lanes, whose gates inside al_gcm follow their own
+       load. The idle hysteresis, the force-on and status registers and
+       the wake path are missing.
+   * - Power and wake targets
+     - The 1.5-lane average, the 30% power figure from ``make pnr`` and
+       the 24-cycle wake bound are not measured, because power control is
+       not built.
+   * - ``make pnr``, ``make coverage``, ``make mutants``
+     - Not written yet.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Generation count of 8 bits
+     - An inbound packet that was looked up 256 installs of its SA earlier
+       would match the new generation. Reaching that needs 256 installs of
+       one SA while one packet stays in flight.
+   * - al_dec lookahead FIFO in flops
+     - 64 x 88 bits (5,632 bits) of flops, above the 4,096-bit limit for
+       flop arrays, because the sideband rides with every beat.
+   * - al_enc descriptor slots in flops
+     - 64 slots plus end records hold about 9,000 flops. A two-port macro
+       would be smaller.
+   * - RAM read data hold
+     - al_sad reuses RAM read data one or two idle cycles after the read.
+       The IHP macro's own behavioural model holds the output until the
+       next read, which the wrapper model copies, but the datasheet does
+       not state it for silicon.
+   * - A command holds off its whole direction in al_sad
+     - Traffic of other SAs in the same direction waits for about 15
+       cycles per command.
