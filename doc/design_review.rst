@@ -133,9 +133,7 @@ Second review
      - high
      - Black in stalls while completed datagrams hold pages, and eviction
        happens only when none does.
-     - unit/ras:evict_during_write, unit/ras:buffer_exhaustion (no direct
-       test yet of a stall with completed datagrams waiting, see
-       :doc:`known_issues`)
+     - unit/ras:completed_hold_pages, unit/ras:open_evicted_when_short
    * - A deleted SA left its SPI in the table, and a refused rekey had
        already overwritten the live SA.
      - high

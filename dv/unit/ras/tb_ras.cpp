@@ -563,6 +563,7 @@ class Bench {
   int init_cycles() const { return init_cycles_; }
   long cycle() const { return cycle_; }
   long black_stalls() const { return stalls_; }
+  size_t beats_pending() const { return beats_.size(); }
   bool ok() const { return errors_ == 0 && !ctx_->gotError(); }
   const std::vector<std::pair<char, int>>& log() const { return log_; }
   const Stats& stats() const { return stats_; }
@@ -1253,6 +1254,177 @@ bool test_mixed(uint32_t seed) {
   return all_pages_back(b, 1000);
 }
 
+
+// Pages that the bytes [first, last) of a datagram fall in
+int pages_spanned(int first, int last) { return (last - 1) / kPageBytes - first / kPageBytes + 1; }
+
+// New pages for a piece [first, last) that follows stored bytes up to first
+int pages_added(int first, int last) {
+  return pages_spanned(first, last) - (first % kPageBytes ? 1 : 0);
+}
+
+unsigned long count_of(const Stats& s, int id) { return s.count(id) ? s.at(id) : 0ul; }
+
+// Holds the output for about 0.3 ms (24,000 cycles) with the next fragments queued, and reports
+// how the black port behaved
+struct Hold {
+  long cycles = 24000;
+  long stalls = 0;
+  long beats = 0;
+  int free_after = 0;
+  unsigned long evicted = 0;
+  unsigned long no_room = 0;
+};
+
+void hold_output(Bench& b, Hold* h) {
+  long stalls = b.black_stalls();
+  size_t pending = b.beats_pending();
+  b.run_cycles(Traffic{1.0, 0.0}, h->cycles);
+  h->stalls = b.black_stalls() - stalls;
+  h->beats = long(pending - b.beats_pending());
+  h->free_after = b.free_pages();
+  h->evicted = count_of(b.stats(), kRasEvicted);
+  h->no_room = count_of(b.stats(), kRasNoRoom);
+}
+
+// Red out paused: ten finished datagrams hold 360 pages and five open ones 150, so the next
+// fragments must wait for the finished ones to leave instead of evicting an open datagram
+bool test_completed_hold_pages(uint32_t seed) {
+  Bench b(seed);
+  b.set_ras_enable(true);
+  b.reset();
+  std::mt19937& rng = b.rng();
+  const int finished = 10;
+  const int open = 5;
+  const int size = 9178;
+  // A cut at MTU 1556 gives 1,536-byte pieces, five of which fill exactly 30 pages
+  const int mtu = 1556;
+  const int kept = 5;
+
+  for (int i = 0; i < finished; i++)
+    for (const Bytes& f : fragments_at(make_datagram(rng, size, uint16_t(0x800 + i)), 1500))
+      b.add(f);
+  std::vector<std::vector<Bytes>> pieces;
+  for (int i = 0; i < open; i++) {
+    pieces.push_back(fragments_at(make_datagram(rng, size, uint16_t(0x900 + i)), mtu));
+    for (int k = 0; k < kept; k++) b.add(pieces[i][k]);
+  }
+  b.settle(Traffic{1.0, 0.0}, 500);
+
+  const int step = (mtu - 20) & ~7;
+  const int finished_pages = finished * pages_spanned(0, size);
+  const int open_pages = open * pages_spanned(0, kept * step);
+  const int need = pages_added(kept * step, size);
+  const int free_before = b.free_pages();
+  std::printf("  %d pages in finished datagrams, %d in open ones, %d free (expected %d), "
+              "next piece needs %d\n",
+              finished_pages, open_pages, free_before, kPages - finished_pages - open_pages, need);
+
+  // The last piece of every open datagram, with the output still held
+  for (int i = 0; i < open; i++) b.add(pieces[i][kept]);
+  Hold h;
+  hold_output(b, &h);
+  std::printf("  output held %ld cycles: black in stalled %ld cycles, %ld beats taken, %d pages "
+              "free, %lu evicted, %lu no room\n",
+              h.cycles, h.stalls, h.beats, h.free_after, h.evicted, h.no_room);
+  bool stalled = h.stalls >= h.cycles - 64 && h.free_after == free_before && h.evicted == 0 &&
+                 h.no_room == 0;
+
+  // Release the output: all fifteen must arrive intact
+  if (!b.run(Traffic{1.0, 1.0}, 1000000)) return false;
+  const Stats& s = b.stats();
+  std::printf("  %lu reassembled, %lu fragments evicted, %lu no room\n",
+              count_of(s, kRasReassembled), count_of(s, kRasEvicted), count_of(s, kRasNoRoom));
+  bool delivered = int(count_of(s, kRasReassembled)) == finished + open &&
+                   count_of(s, kRasEvicted) == 0;
+  return free_before == kPages - finished_pages - open_pages && stalled && delivered &&
+         all_pages_back(b, 1000);
+}
+
+// Nothing finished holds pages and pages run short: the oldest open datagram is evicted, and
+// its last piece then opens a context that can only time out
+bool test_open_evicted_when_short(uint32_t seed) {
+  Bench b(seed);
+  b.set_ras_enable(true);
+  b.reset();
+  std::mt19937& rng = b.rng();
+  const int open = 17;
+  const int size = 9178;
+  const int mtu = 1556;
+  const int kept = 5;
+
+  std::vector<std::vector<Bytes>> pieces;
+  for (int i = 0; i < open; i++) {
+    pieces.push_back(fragments_at(make_datagram(rng, size, uint16_t(0xa00 + i)), mtu));
+    for (int k = 0; k < kept; k++) b.add(pieces[i][k]);
+  }
+  b.settle(Traffic{1.0, 1.0}, 500);
+  const int free_before = b.free_pages();
+
+  // The newest datagram's last piece finds two pages free
+  b.add(pieces[open - 1][kept]);
+  b.settle(Traffic{1.0, 1.0}, 500);
+  unsigned long evicted_first = count_of(b.stats(), kRasEvicted);
+  for (int i = 0; i < open - 1; i++) b.add(pieces[i][kept]);
+  if (!b.run(Traffic{1.0, 1.0}, 1000000)) return false;
+
+  // The orphaned last piece of the evicted datagram waits for its timeout
+  b.set_timing(20, 100);
+  long used = b.wait_pages_free(10000);
+  b.ref().timeout_all();
+  b.run_cycles(Traffic{0.0, 1.0}, 300);
+  const Stats& s = b.stats();
+  std::printf("  %d pages free before the last pieces; %lu fragments evicted by the first, "
+              "%lu reassembled, %lu evicted, %lu timed out, %lu no room; pages free %ld cycles "
+              "later\n",
+              free_before, evicted_first, count_of(s, kRasReassembled), count_of(s, kRasEvicted),
+              count_of(s, kRasTimeout), count_of(s, kRasNoRoom), used);
+  return free_before == kPages - open * pages_spanned(0, kept * ((mtu - 20) & ~7)) &&
+         evicted_first == kept && used >= 0 && b.check_stats();
+}
+
+// The fragment's own datagram is the only open one and finished datagrams hold the rest. The
+// fragment waits and is then stored, so RAS_NO_ROOM stays at zero. It cannot be reached with 512
+// pages: a datagram spans at most 37 pages, and every page outside the fragment's own datagram
+// is held by an open datagram (which can be evicted), by a finished one (which stalls black in)
+// or by the walker (which frees it before the fragment looks again).
+bool test_no_room_own_only(uint32_t seed) {
+  Bench b(seed);
+  b.set_ras_enable(true);
+  b.reset();
+  std::mt19937& rng = b.rng();
+  const int finished = 13;
+  const int largest = kMaxDatagram;
+  const int size = 9178;
+  const int kept = 5;
+
+  for (int i = 0; i < finished; i++)
+    for (const Bytes& f : fragments_at(make_datagram(rng, largest, uint16_t(0xb00 + i)), 1500))
+      b.add(f);
+  std::vector<Bytes> own = fragments_at(make_datagram(rng, size, 0xbff), 1500);
+  for (int k = 0; k < kept; k++) b.add(own[k]);
+  b.settle(Traffic{1.0, 0.0}, 500);
+  const int held = finished * pages_spanned(0, largest) + pages_spanned(0, kept * 1480);
+  const int free_before = b.free_pages();
+
+  b.add(own[kept]);
+  b.add(own[kept + 1]);
+  Hold h;
+  hold_output(b, &h);
+  std::printf("  %d pages free (expected %d), next piece needs %d; output held %ld cycles: black "
+              "in stalled %ld cycles, %ld beats taken, %lu evicted, %lu no room\n",
+              free_before, kPages - held, pages_added(kept * 1480, (kept + 1) * 1480),
+              h.cycles, h.stalls, h.beats, h.evicted, h.no_room);
+  bool stalled = h.stalls >= h.cycles - 64 && h.evicted == 0 && h.no_room == 0;
+  if (!b.run(Traffic{1.0, 1.0}, 1000000)) return false;
+  const Stats& s = b.stats();
+  std::printf("  %lu reassembled, %lu no room\n", count_of(s, kRasReassembled),
+              count_of(s, kRasNoRoom));
+  return free_before == kPages - held && stalled &&
+         int(count_of(s, kRasReassembled)) == finished + 1 && count_of(s, kRasNoRoom) == 0 &&
+         all_pages_back(b, 1000);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1278,6 +1450,9 @@ int main(int argc, char** argv) {
       {"enable_toggle", test_enable_toggle},
       {"overtake_limit", test_overtake},
       {"mixed_backpressure", test_mixed},
+      {"completed_hold_pages", test_completed_hold_pages},
+      {"open_evicted_when_short", test_open_evicted_when_short},
+      {"no_room_own_only", test_no_room_own_only},
   };
   const char* only = argc > 2 ? argv[2] : nullptr;
   int passed = 0, failed = 0;
