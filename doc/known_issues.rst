@@ -52,3 +52,21 @@ Weaknesses
    * - A command holds off its whole direction in al_sad
      - Traffic of other SAs in the same direction waits for about 15
        cycles per command.
+   * - Fragments are set up one at a time in al_ras
+     - Each fragment costs about 6 cycles plus one page-table read and one
+       allocation cycle per 256-byte slot before its rows are written, and
+       this does not overlap the previous fragment. Back-to-back small
+       fragments do not reach line rate. The reassembly test saw about 8%
+       overhead.
+   * - RAS_NO_ROOM cannot occur
+     - With 512 pages and at most 37 pages per datagram, a fragment that is
+       short of pages either evicts an open datagram or waits for completed
+       ones to leave, so the no-room drop is never taken. The unit test
+       ``no_room_own_only`` runs the nearest reachable case.
+   * - Ingress length of a reassembled datagram is 14 bits
+     - It wraps if the fragments of one datagram bring more than 16,383
+       bytes, which only long trailing bytes on fragments can cause.
+   * - Unwritten rows of a short fragment
+     - A fragment that ends before its total length is stored with its
+       declared extent, so its unwritten rows keep old buffer bytes. The
+       datagram is always dropped as DEC_SHORT, so they never leave.
