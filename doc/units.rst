@@ -129,6 +129,11 @@ H port (al_sad to al_gcm)
    ``sad_h_valid`` with a key asks for H = E(K, 0^128). ``gcm_h_done``
    pulses with ``gcm_h_value``. H requests go ahead of all data blocks.
 
+Lane status (al_gcm to al_pwr_csr)
+   ``gcm_lane_busy[i]`` is high from the cycle after a block is loaded into
+   lane *i* through the cycle of its result, so for 10 or 14 cycles a
+   block. Each lane's own clock gate inside al_gcm follows the same load.
+
 Header FIFO (al_enc to al_frg)
    One entry per ESP packet, in stream order. ``enc_hdr_data`` is the
    complete outer IPv4 header of the unfragmented ESP packet with its

@@ -4,6 +4,7 @@ module al_top_chk (
     rst_n,
     rst_core_n,
     init_done,
+    lane_busy,
     s_red_tdata,
     s_red_tkeep,
     s_red_tlast,
@@ -54,6 +55,7 @@ module al_top_chk (
   input wire rst_n;
   input wire rst_core_n;
   input wire init_done;
+  input wire [AL_LANES-1:0] lane_busy;
   input wire [AL_DATA_W-1:0] s_red_tdata;
   input wire [AL_KEEP_W-1:0] s_red_tkeep;
   input wire s_red_tlast;
@@ -100,6 +102,8 @@ module al_top_chk (
   localparam [AL_APB_ADDR_W-1:0] REG_STATS_LAST = AL_REG_STATS_BASE + 8 * AL_NUM_STATS - 4;
   localparam EXC_BEAT_W = 4;
   localparam SNAP_W = 8;
+  localparam LANE_CNT_W = 4;
+  localparam HIST_W = 64;
 
   // tkeep contiguous from bit 0, full except on the last beat
   function automatic keep_ok(input [AL_KEEP_W-1:0] keep, input last);
@@ -313,6 +317,36 @@ module al_top_chk (
   a_apb_reset_wait :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !rst_core_n |-> !pready);
 
+  // Busy lanes per cycle, a histogram for the throughput tests
+  reg [LANE_CNT_W-1:0] lanes_now;
+  reg [HIST_W-1:0] lane_hist_q[0:AL_LANES];
+  integer lane;
+  integer bin;
+
+  always @* begin
+    lanes_now = {LANE_CNT_W{1'b0}};
+    for (lane = 0; lane < AL_LANES; lane = lane + 1) begin
+      lanes_now = lanes_now + {{(LANE_CNT_W - 1) {1'b0}}, lane_busy[lane]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (bin = 0; bin <= AL_LANES; bin = bin + 1) begin
+        lane_hist_q[bin] <= {HIST_W{1'b0}};
+      end
+    end else if (rst_core_n) begin
+      lane_hist_q[lanes_now] <= lane_hist_q[lanes_now] + 1'b1;
+    end
+  end
+
+  // Cycles since reset with exactly this many lanes busy
+  export "DPI-C" function al_top_chk_lane_cycles;
+  function automatic longint al_top_chk_lane_cycles(input int lanes);
+    if (lanes < 0 || lanes > AL_LANES) return 0;
+    return lane_hist_q[lanes];
+  endfunction
+
 endmodule
 
 bind al_top al_top_chk u_al_top_chk (
@@ -320,6 +354,7 @@ bind al_top al_top_chk u_al_top_chk (
     .rst_n(rst_n),
     .rst_core_n(rst_core_n),
     .init_done(csr_init_done),
+    .lane_busy(gcm_lane_busy),
     .s_red_tdata(s_red_tdata),
     .s_red_tkeep(s_red_tkeep),
     .s_red_tlast(s_red_tlast),

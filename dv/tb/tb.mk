@@ -30,7 +30,7 @@ TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --top-module al_top --prefix Val_t
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	-LDFLAGS -lcrypto
 
-.PHONY: tb-build tb-run
+.PHONY: tb-build tb-run throughput
 
 tb-build:
 	@mkdir -p $(TB_OBJ)
@@ -68,3 +68,33 @@ tb-run: tb-build
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$bad -eq 0 && test $$((pass + fail)) -gt 0
+
+# Throughput tests side by side, then one table of their figures. Rates are
+# inner traffic counted as red Ethernet frames plus 20 bytes of preamble and gap.
+TB_TPUT_TESTS := tput_64 tput_65 tput_128 tput_256 tput_512 tput_1024 tput_1280 tput_1518 \
+	tput_mix tput_load10
+
+throughput: tb-build
+	@mkdir -p $(TB_LOGS); \
+	printf '%s\n' $(TB_TPUT_TESTS) | xargs -P $(TB_JOBS) -I{} sh -c \
+	  "timeout $(TB_TIMEOUT) $(TB_BIN) +test={} +seed=$(SEED) +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 > $(TB_LOGS)/{}.log 2>&1; echo \$$? > $(TB_LOGS)/{}.rc"; \
+	echo "Both directions at once, AES-256-GCM, black MTU 1492, red and black out always ready"; \
+	printf '%-12s %-6s %10s %8s %8s %12s %10s  %s\n' test frame "red stall" "out Gb/s" "in Gb/s" \
+	  "black stall" "lanes busy" result; \
+	bad=0; \
+	for t in $(TB_TPUT_TESTS); do \
+	  log=$(TB_LOGS)/$$t.log; \
+	  if [ "$$(cat $(TB_LOGS)/$$t.rc)" = 0 ] && grep -q "^PASS $$t" $$log; then result=passed; \
+	  elif sed -e 's/#.*//' $(TB_KNOWN) | awk -v t=$$t '$$1 == t && NF > 1 {f=1} END {exit !f}'; then \
+	    result="known failure"; \
+	  else result=FAILED; bad=$$((bad + 1)); fi; \
+	  row=$$(grep -m1 '^throughput-row' $$log); \
+	  if [ -n "$$row" ]; then \
+	    echo "$$row" | awk -v r="$$result" '{ printf "%-12s %-6s %10s %8s %8s %12s %10s  %s\n", \
+	      $$2, $$3, $$4, $$5, $$6, $$7, $$8, r }'; \
+	  else \
+	    printf '%-12s %-6s %10s %8s %8s %12s %10s  %s\n' $$t - - - - - - "$$result, no figures"; \
+	  fi; \
+	done; \
+	test $$bad -eq 0

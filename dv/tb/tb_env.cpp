@@ -7,6 +7,8 @@
 #include <cstring>
 
 #include "Val_top.h"
+#include "Val_top__Dpi.h"
+#include "svdpi.h"
 #include "verilated.h"
 
 namespace tb {
@@ -315,6 +317,15 @@ void Env::run(uint64_t cycles) {
 
 bool Env::irq() const { return top_->irq; }
 
+std::array<uint64_t, 9> Env::lane_histogram() {
+  svScope scope = svGetScopeFromName("top.al_top.u_al_top_chk");
+  if (!scope) fatal("no DPI scope for the al_top checker");
+  svSetScope(scope);
+  std::array<uint64_t, 9> bins{};
+  for (int n = 0; n < 9; n++) bins[size_t(n)] = uint64_t(al_top_chk_lane_cycles(n));
+  return bins;
+}
+
 void Env::flush_tb_state() {
   model.reset();
   model.exceptions.clear();
@@ -327,6 +338,7 @@ void Env::flush_tb_state() {
   for (auto& m : out_sa_) m.valid = false;
   for (auto& m : in_sa_) m.valid = false;
   in_issued_valid_.fill(false);
+  frag_iv_.clear();
   red_in.flush();
   black_in.flush();
   red_out.flush();
@@ -334,6 +346,7 @@ void Env::flush_tb_state() {
   exc_out.flush();
   frames_sent = 0;
   red_delivered = 0;
+  red_crossed = 0;
   exc_seen.clear();
   exc_expected.clear();
 }
@@ -780,6 +793,13 @@ void Env::in_resolve_front() {
   }
   al::InboundResult r = model.black_in(e->stream);
   collect_exceptions();
+
+  // The IV of a reassembled datagram is in its offset 0 fragment
+  Ipv4 h = parse_ipv4(e->stream);
+  bool fragment = h.ok && (h.mf || h.offset);
+  auto datagram = std::make_tuple(fragment ? get32(e->stream, 12) : 0u,
+                                  fragment ? get32(e->stream, 16) : 0u, h.ident);
+  if (fragment && h.offset == 0) frag_iv_[datagram] = black_iv(e->stream);
   if (verbose_)
     note("inbound packet %llu, %zu bytes, IV %llx: %zu delivered, drop %d (or %d)",
          static_cast<unsigned long long>(e->id), e->stream.size(),
@@ -790,8 +810,36 @@ void Env::in_resolve_front() {
     x.p = p;
     x.ingress = e->stream.size();
     x.seq = black_iv(e->stream);
+    if (fragment) {
+      x.reassembled = true;
+      x.seq = frag_iv_[datagram];
+      frag_iv_.erase(datagram);
+    }
     in_exp_.push_back(std::move(x));
   }
+}
+
+// Whole packets and reassembled datagrams keep their own order but may pass
+// each other, so a frame may match the first expected packet of the other kind
+bool Env::in_take_crossed(const Frame& f) {
+  constexpr size_t kLookahead = 512;
+  const bool front_kind = in_exp_.front().reassembled;
+  for (size_t i = 1; i < kLookahead; i++) {
+    while (in_exp_.size() <= i && !in_log_.empty() && !in_log_.front()->is_cmd)
+      in_resolve_front();
+    if (in_exp_.size() <= i) return false;
+    const ExpRed& x = in_exp_[i];
+    if (x.reassembled == front_kind) continue;
+    if (x.p.data != f.data || x.p.sa != f.user) return false;
+    auto key = std::make_tuple(int(f.user), in_sa_[f.user].epoch, x.seq);
+    if (!seq_accepted_.insert(key).second)
+      error("sequence number %llu accepted twice on inbound SA %d",
+            static_cast<unsigned long long>(x.seq), f.user);
+    in_exp_.erase(in_exp_.begin() + long(i));
+    red_crossed++;
+    return true;
+  }
+  return false;
 }
 
 void Env::in_undelivered(const ExpRed& x) {
@@ -827,6 +875,7 @@ void Env::on_red_frame(const Frame& f) {
       in_exp_.pop_front();
       continue;
     }
+    if (in_take_crossed(f)) return;
     in_exp_.pop_front();
     error("red packet of %zu bytes SA %d differs from the expected one of %zu bytes SA %d at byte "
           "%zu (seen %s, expected %s)",

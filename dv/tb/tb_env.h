@@ -166,6 +166,7 @@ struct ExpRed {
   bool may_drop = false;
   size_t ingress = 0;
   uint64_t seq = 0;
+  bool reassembled = false;  // completed by an outer fragment
 };
 
 // SA mirror as applied to the model, for the independent checks
@@ -206,6 +207,8 @@ class Env {
   void wait_init();
   bool in_reset() const { return !rst_n_; }
   bool irq() const;
+  // Cycles since reset with n AES lanes busy, n from 0 to 8, from the top checker
+  std::array<uint64_t, 9> lane_histogram();
 
   // APB
   uint32_t read(uint16_t addr, bool* slverr = nullptr);
@@ -236,6 +239,7 @@ class Env {
   // observed totals since the last reset
   uint64_t frames_sent = 0;
   uint64_t red_delivered = 0;
+  uint64_t red_crossed = 0;  // left ahead of an earlier packet of the other kind
   std::vector<Bytes> exc_seen;
   std::vector<Bytes> exc_expected;
   uint64_t last_progress = 0;
@@ -272,6 +276,7 @@ class Env {
   std::set<std::pair<std::string, uint64_t>> seq_sent_;
   std::set<std::tuple<int, uint32_t, uint64_t>> seq_accepted_;
   std::map<uint32_t, int> in_install_count_;
+  std::map<std::tuple<uint32_t, uint32_t, uint16_t>, uint64_t> frag_iv_;
 
   void drive();
   void sample();
@@ -286,6 +291,7 @@ class Env {
   void check_packet_crypto(const ExpFrame& last);
   void on_red_frame(const Frame& f);
   void in_resolve_front();
+  bool in_take_crossed(const Frame& f);
   void in_undelivered(const ExpRed& x);
   void finish_scoreboards();
   void flush_tb_state();

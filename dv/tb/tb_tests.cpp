@@ -944,6 +944,148 @@ void random_mixed(Env& env, int rounds, bool heavy_stalls) {
 void t_random_mixed(Env& env) { random_mixed(env, 400, false); }
 void t_random_stalls(Env& env) { random_mixed(env, 150, true); }
 
+
+// Throughput at the rated load. Red in offers (frame - 18)-byte packets with
+// a frame every (frame + 20) * 8 / 2.5 ns, and black in offers the peer's ESP
+// packets for the same inner traffic at the same time. Outer packets above
+// the 1,492-byte black MTU are fragmented both ways, by the block outbound and
+// by the peer inbound. Rates count each inner packet as its red Ethernet frame
+// plus 20 bytes of preamble and gap, so the offered rate is 2.5 Gb/s times the
+// load, and they are taken from the delivery of the packet a tenth of the way
+// in to the last one, which leaves out the pipeline fill.
+constexpr int kBlackMtu = 1492;
+constexpr int kEthOverhead = 18;
+constexpr int kWireGap = 20;
+constexpr double kCycleNs = 12.5;
+constexpr double kRatedGbps = 2.5;
+constexpr double kRateTolerance = 0.995;
+
+struct FrameMix {
+  int frame;
+  int weight;
+};
+
+double window_gbps(const std::vector<std::pair<uint64_t, int>>& done, size_t first) {
+  if (done.size() < first + 2) return 0.0;
+  double bits = 0;
+  for (size_t k = first + 1; k < done.size(); k++) bits += 8.0 * (done[k].second + kWireGap);
+  uint64_t cycles = done.back().first - done[first].first;
+  return cycles ? bits / (double(cycles) * kCycleNs) : 0.0;
+}
+
+void throughput(Env& env, const char* label, const std::vector<FrameMix>& mix, int count,
+                int load_percent) {
+  env.reset();
+  env.set_ras_enable(true);
+  install(env, false, 0, make_cfg(env, true, false, false, kDfClear, kBlackMtu));
+  Peer peer = make_peer(env, 0, true, false);
+
+  // Deliveries as (cycle, red frame bytes), outbound in red order
+  std::vector<int> frames;
+  std::vector<std::pair<uint64_t, int>> out_done, in_done;
+  auto black_next = env.black_out.on_frame;
+  env.black_out.on_frame = [&, black_next](const Frame& f) {
+    black_next(f);
+    if (!f.abort && !parse_ipv4(f.data).mf && out_done.size() < frames.size())
+      out_done.emplace_back(f.end_cycle, frames[out_done.size()]);
+  };
+  auto red_next = env.red_out.on_frame;
+  env.red_out.on_frame = [&, red_next](const Frame& f) {
+    red_next(f);
+    in_done.emplace_back(f.end_cycle, int(f.data.size()) + kEthOverhead);
+  };
+
+  int total_weight = 0;
+  for (const FrameMix& m : mix) total_weight += m.weight;
+  uint64_t start = env.cycle + 64;
+  uint64_t wire_bytes = 0;
+  uint64_t release = start;
+  for (int n = 0; n < count; n++) {
+    int pick = env.rng.range(1, total_weight);
+    int frame = mix.back().frame;
+    for (const FrameMix& m : mix) {
+      if (pick <= m.weight) {
+        frame = m.frame;
+        break;
+      }
+      pick -= m.weight;
+    }
+    release = start + wire_bytes * 256 / uint64_t(10 * load_percent);
+    wire_bytes += uint64_t(frame + kWireGap);
+    frames.push_back(frame);
+    int length = frame - kEthOverhead;
+    env.send_red(inner(env, length), 0, release);
+    for (const Bytes& piece : al::Model::fragment(peer_packet(peer, inner(env, length)), kBlackMtu))
+      env.send_black(piece, release);
+  }
+  uint64_t deadline = release + 200000;
+  env.budget = deadline + 400000;
+
+  env.run_until(start);
+  env.red_in.stalled_cycles = 0;
+  env.black_in.stalled_cycles = 0;
+  std::array<uint64_t, 9> lanes_before = env.lane_histogram();
+  size_t want = size_t(count);
+  while ((out_done.size() < want || in_done.size() < want) && env.cycle < deadline) env.tick();
+  std::array<uint64_t, 9> lanes = env.lane_histogram();
+  uint64_t red_stall = env.red_in.stalled_cycles;
+  uint64_t black_stall = env.black_in.stalled_cycles;
+
+  uint64_t lane_cycles = 0, lane_sum = 0;
+  for (size_t n = 0; n < lanes.size(); n++) {
+    lanes[n] -= lanes_before[n];
+    lane_cycles += lanes[n];
+    lane_sum += n * lanes[n];
+  }
+  double lanes_busy = lane_cycles ? double(lane_sum) / double(lane_cycles) : 0.0;
+  size_t first = want / 10;
+  double offered = kRatedGbps * load_percent / 100.0;
+  double out_gbps = window_gbps(out_done, first);
+  double in_gbps = window_gbps(in_done, first);
+
+  printf("%s: %d packets each way, %s-byte frames, offered %.3f Gb/s per direction "
+         "(frame + 20 bytes), red out and black out always ready\n",
+         env.test.c_str(), count, label, offered);
+  printf("%s: red in stalled %llu cycles, black in stalled %llu cycles, delivered out %.3f Gb/s "
+         "and in %.3f Gb/s, %.2f of 8 lanes busy on average over %llu cycles\n",
+         env.test.c_str(), static_cast<unsigned long long>(red_stall),
+         static_cast<unsigned long long>(black_stall), out_gbps, in_gbps, lanes_busy,
+         static_cast<unsigned long long>(lane_cycles));
+  printf("%s: %llu red out packets passed an earlier one of the other kind (whole or "
+         "reassembled)\n",
+         env.test.c_str(), static_cast<unsigned long long>(env.red_crossed));
+  printf("%s: cycles with n lanes busy (n: percent)", env.test.c_str());
+  for (size_t n = 0; n < lanes.size(); n++)
+    printf(" %zu: %.1f", n, lane_cycles ? 100.0 * double(lanes[n]) / double(lane_cycles) : 0.0);
+  printf("\n");
+  printf("throughput-row %s %s %llu %.3f %.3f %llu %.2f\n", env.test.c_str(), label,
+         static_cast<unsigned long long>(red_stall), out_gbps, in_gbps,
+         static_cast<unsigned long long>(black_stall), lanes_busy);
+
+  if (out_done.size() < want || in_done.size() < want)
+    env.error("%zu of %d packets left black out and %zu left red out by cycle %llu",
+              out_done.size(), count, in_done.size(), static_cast<unsigned long long>(deadline));
+  if (red_stall)
+    env.error("red in held tready low for %llu cycles with tvalid high at the rated load",
+              static_cast<unsigned long long>(red_stall));
+  if (out_gbps < offered * kRateTolerance)
+    env.error("outbound delivered %.3f Gb/s against %.3f offered", out_gbps, offered);
+  if (in_gbps < offered * kRateTolerance)
+    env.error("inbound delivered %.3f Gb/s against %.3f offered", in_gbps, offered);
+  env.finish();
+}
+
+void t_tput_64(Env& env) { throughput(env, "64", {{64, 1}}, 4000, 100); }
+void t_tput_65(Env& env) { throughput(env, "65", {{65, 1}}, 4000, 100); }
+void t_tput_128(Env& env) { throughput(env, "128", {{128, 1}}, 3000, 100); }
+void t_tput_256(Env& env) { throughput(env, "256", {{256, 1}}, 3000, 100); }
+void t_tput_512(Env& env) { throughput(env, "512", {{512, 1}}, 2000, 100); }
+void t_tput_1024(Env& env) { throughput(env, "1024", {{1024, 1}}, 1500, 100); }
+void t_tput_1280(Env& env) { throughput(env, "1280", {{1280, 1}}, 1500, 100); }
+void t_tput_1518(Env& env) { throughput(env, "1518", {{1518, 1}}, 1500, 100); }
+void t_tput_mix(Env& env) { throughput(env, "7:4:1", {{64, 7}, {594, 4}, {1518, 1}}, 3000, 100); }
+void t_tput_load10(Env& env) { throughput(env, "1518", {{1518, 1}}, 150, 10); }
+
 }  // namespace
 
 const std::map<std::string, TestFn>& test_table() {
@@ -989,6 +1131,16 @@ const std::map<std::string, TestFn>& test_table() {
       {"reset_mid", t_reset_mid},
       {"random_mixed", t_random_mixed},
       {"random_stalls", t_random_stalls},
+      {"tput_64", t_tput_64},
+      {"tput_65", t_tput_65},
+      {"tput_128", t_tput_128},
+      {"tput_256", t_tput_256},
+      {"tput_512", t_tput_512},
+      {"tput_1024", t_tput_1024},
+      {"tput_1280", t_tput_1280},
+      {"tput_1518", t_tput_1518},
+      {"tput_mix", t_tput_mix},
+      {"tput_load10", t_tput_load10},
   };
   return table;
 }
