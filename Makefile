@@ -32,13 +32,14 @@ test:
 include dv/tb/tb.mk
 include model/model.mk
 include dv/model/model.mk
+include dv/sim/sim.mk
 
 clean:
 	rm -rf $(BUILD) rtl/all.f
 
 # Full-size synthesis and static timing, outside CI
 synth: rtl/all.f
-	mkdir -p $(BUILD)/syn
-	SYN_OUT=$(BUILD)/syn yosys -q -l $(BUILD)/syn/synth.log -c syn/synth.tcl
-	SYN_OUT=$(BUILD)/syn sta -no_splash -exit syn/sta.tcl > $(BUILD)/syn/sta.log
-	sh syn/report.sh $(BUILD)/syn
+	out=$(BUILD)/syn$${SYN_TOP:+_$$SYN_TOP}; mkdir -p $$out && \
+	SYN_OUT=$$out yosys -q -l $$out/synth.log -c syn/synth.tcl && \
+	SYN_OUT=$$out openroad -no_splash -exit syn/place.tcl > $$out/place.log 2>&1 && \
+	sh syn/report.sh $$out

@@ -119,8 +119,9 @@ order gives the one counter that counts it:
 3   OUT_SA_INVALID       the SA is not valid
 4   OUT_SA_EXPIRED       the SA has no sequence numbers left for the packet
 5   OUT_DF               the encapsulated packet does not fit the SA's MTU and the
-                         outer DF bit (after the DF policy) is set; an exception
-                         report is sent
+                         outer DF bit (after the DF policy) is set, or, with
+                         PREFRAG and a 20-byte inner header, the inner DF bit
+                         is set; an exception report is sent
 6   OUT_LENGTH           the stream ends before the inner total length
 === ==================== ==========================================================
 
@@ -174,8 +175,9 @@ Sequence numbers and Identification values are taken per ESP packet. The
 first ESP packet after an install carries the sequence number written in
 SA_SEQ and Identification 0, and each later ESP packet of that SA takes the
 next value of each (Identification wraps at 2^16). The numbers are taken
-when the SA is fetched, after checks 1 and 2, so a packet dropped as OUT_DF
-or OUT_LENGTH still uses up its numbers, while one dropped as
+when the SA is fetched, after checks 1 and 2. A packet dropped as OUT_DF
+uses up one sequence number and one Identification value, and one dropped
+as OUT_LENGTH uses up those of all its ESP packets, while one dropped as
 OUT_SA_INVALID or OUT_SA_EXPIRED takes none. With ESN off an SA can
 send sequence numbers up to 2^32 - 1, and with ESN on up to 2^64 - 1. A
 packet that would need a number beyond that is dropped as OUT_SA_EXPIRED,

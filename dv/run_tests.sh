@@ -16,12 +16,15 @@ is_known() {
   sed -e 's/#.*//' "$known" 2>/dev/null | awk -v t="$1" '$1 == t && NF > 1 {found=1} END {exit !found}'
 }
 
-# Unit testbenches and the top-level build run side by side
+# Unit testbenches, the capture flow and the top-level build run side by side
 units=$(ls dv/unit)
 (make --no-print-directory -f dv/tb/tb.mk tb-build TB_JOBS=4 > "$out/tb-build.log" 2>&1; echo $? > "$out/tb-build.rc") &
+tb_pid=$!
+(make --no-print-directory -f dv/sim/sim.mk sim-flow SEED="$seed" SIM_JOBS=4 > "$out/flow-sim.log" 2>&1; echo $? > "$out/flow-sim.rc") &
+sim_pid=$!
 printf '%s\n' $units | xargs -P "$jobs" -I{} sh -c \
   "make --no-print-directory -C dv/unit/{} test SEED=$seed > '$out/unit-{}.log' 2>&1; echo \$? > '$out/unit-{}.rc'"
-wait
+wait $tb_pid
 
 tests=$(sed -e 's/#.*//' dv/tests/tests.txt | awk 'NF {print $1}')
 if [ "$(cat "$out/tb-build.rc")" = 0 ]; then
@@ -34,10 +37,12 @@ fi
 pass=0
 fail=0
 bad=0
-for unit in $units; do
+wait $sim_pid
+for unit in $units sim; do
   log=$out/unit-$unit.log
+  [ "$unit" = sim ] && log=$out/flow-sim.log
   totals=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
-  rc=$(cat "$out/unit-$unit.rc")
+  rc=$(cat "${log%.log}.rc")
   if [ -n "$totals" ] && [ "$rc" = 0 ]; then
     p=${totals%% passed*}
     f=$(echo "$totals" | sed -E 's/.*passed, ([0-9]+) failed.*/\1/')
