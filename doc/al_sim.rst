@@ -230,16 +230,14 @@ Results
 ~~~~~~~
 
 ``make sim-flow SEED=7`` was run on the current design, which took about
-half a minute:
+half a minute after the first build:
 
 =============== ======== ===================================================
 Case            Result   Notes
 =============== ======== ===================================================
 duplex          passed   8 black frames, 7 ESP packets decrypted, 5 red
 in_esp          passed   11 red packets, 1 report (DEC_NO_SA)
+out_expired     passed   4 black frames, 4 ESP packets decrypted, 3 reports
 out_mixed       passed   14 black frames, 11 ESP packets decrypted, 1 report
 out_prefrag     passed   13 black frames, 10 ESP packets decrypted
-out_expired     failed   the report of the 80-byte expired packet that
-                         follows another expired packet is lost and counted
-                         in EXC_LOST, with the exception queue nearly empty
 =============== ======== ===================================================

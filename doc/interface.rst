@@ -535,7 +535,8 @@ n  Counter                  Counts
 43 DEC_STALE
 44 DEC_REPLAY_COMMIT
 45 EXC_REPORTS              exception reports queued
-46 EXC_LOST                 exception reports dropped because the queue was full
+46 EXC_LOST                 exception reports dropped because the queue or the
+                            unit's staging was full
 47 RAS_REASSEMBLED          datagrams reassembled
 == ======================== ================================================
 
@@ -550,7 +551,10 @@ Exception reports
 
 A report is a packet on the exception port. Reports are queued in a 4 KB
 FIFO, and a report that does not fit is dropped whole and counted in
-EXC_LOST, so the exception port never stalls traffic. Each queued report
+EXC_LOST, so the exception port never stalls traffic. The queue takes one
+64-bit beat per cycle and holds two reports of each unit while they wait to
+enter it, so a burst of more than two reports from one unit within a few
+cycles of each other also loses the later ones, counted in EXC_LOST. Each queued report
 raises IRQ_STATUS.EXC_QUEUED, and each lost one IRQ_STATUS.EXC_LOST.
 
 ==== ===============================================================================

@@ -65,11 +65,12 @@ Exception channels
    stalls the data path. Beats may have gaps, and a unit has at most one
    report in progress. The beat format is in :doc:`interface`, and a report
    has exactly 3 + ceil(snapshot bytes / 8) beats, because al_pwr_csr
-   rebuilds the framing from beat 0. al_pwr_csr stages one whole report per
-   source and queues it only if the exception FIFO has room for all of it,
-   otherwise it drops and counts it. A report that starts while the same
-   source's previous one is still staged (up to about 13 cycles after its
-   last beat) is lost and counted in EXC_LOST.
+   rebuilds the framing from beat 0. al_pwr_csr stages reports in two slots
+   per source, used in turn, and copies complete reports into the FIFO in
+   each source's order, round-robin between sources. A report is dropped
+   and counted in EXC_LOST if both slots of its source are still held at
+   its first beat, or if the FIFO has no room for the whole report when its
+   turn comes.
 
 Initialization
    ``csr_init_done`` is the AND of ``sad_init_done`` and ``ras_init_done``.

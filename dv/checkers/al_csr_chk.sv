@@ -41,6 +41,17 @@ module al_csr_chk (
     input logic fifo_push,
     input logic fifo_push_ready,
     input logic [9:0] fifo_level,
+    input logic [2:0] stage_accept,
+    input logic [2:0] start_lost,
+    input logic [2:0] wr_slot,
+    input logic [2:0] rd_slot,
+    input logic [5:0] slot_full,
+    input logic take,
+    input logic grant_lost,
+    input logic [1:0] pick,
+    input logic mov_last,
+    input logic [1:0] mov_src,
+    input logic mov_slot,
     input logic [63:0] stat_count[48]
 );
 
@@ -48,6 +59,7 @@ module al_csr_chk (
   localparam int SOURCES = 3;
   localparam int MAX_BEATS = 11;
   localparam int FIFO_DEPTH = 512;
+  localparam int SLOTS = 2;
 
   // APB protocol
   // An access phase follows a setup phase or a waiting access phase
@@ -82,7 +94,9 @@ module al_csr_chk (
 
   // pready is low only in the first cycle out of reset
   property p_ready;
-    @(posedge clk) disable iff (!rst_n) !pready |-> !$past(rst_n);
+    @(posedge clk) disable iff (!rst_n) !pready |-> !$past(
+        rst_n
+    );
   endproperty
   a_ready :
   assert property (p_ready)
@@ -161,6 +175,88 @@ module al_csr_chk (
   a_fifo_level :
   assert property (p_fifo_level)
   else $error("exception FIFO level out of range");
+
+  // A drop for room happens only with the FIFO close to full
+  property p_drop_needs_room;
+    @(posedge clk) disable iff (!rst_n) grant_lost |-> (fifo_level > 10'(FIFO_DEPTH - MAX_BEATS - 1));
+  endproperty
+  a_drop_needs_room :
+  assert property (p_drop_needs_room)
+  else $error("exception report dropped with room in the FIFO");
+
+  // The mover copies only a held slot
+  property p_copy_held;
+    @(posedge clk) disable iff (!rst_n) fifo_push |-> slot_full[{
+      mov_src, mov_slot
+    }];
+  endproperty
+  a_copy_held :
+  assert property (p_copy_held)
+  else $error("exception mover copies a free slot");
+
+  // Staging slots, occupancy and per-source order
+  for (genvar s = 0; s < SOURCES; s++) begin : g_stage
+    logic [1:0] held_q;
+    logic [7:0] accept_seq_q;
+    logic [7:0] take_seq_q;
+    logic [7:0] slot_seq_q[SLOTS];
+    logic source_release;
+    logic source_take;
+
+    assign source_take = take && (pick == 2'(s));
+    assign source_release = (mov_last && (mov_src == 2'(s))) || (grant_lost && (pick == 2'(s)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q <= '0;
+        accept_seq_q <= '0;
+        take_seq_q <= '0;
+      end else begin
+        held_q <= held_q + 2'(stage_accept[s]) - 2'(source_release);
+        if (stage_accept[s]) accept_seq_q <= accept_seq_q + 8'd1;
+        if (source_take) take_seq_q <= take_seq_q + 8'd1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_accept[s]) slot_seq_q[wr_slot[s]] <= accept_seq_q;
+    end
+
+    property p_occupancy;
+      @(posedge clk) disable iff (!rst_n) held_q <= 2'd2;
+    endproperty
+    a_occupancy :
+    assert property (p_occupancy)
+    else $error("more than two exception reports held for one source");
+
+    property p_lost_when_held;
+      @(posedge clk) disable iff (!rst_n) start_lost[s] |-> (held_q == 2'd2);
+    endproperty
+    a_lost_when_held :
+    assert property (p_lost_when_held)
+    else $error("exception report lost with a staging slot free");
+
+    property p_full_count;
+      @(posedge clk) disable iff (!rst_n) (held_q == 2'd2) |-> (slot_full[s*SLOTS+:SLOTS] != 2'b00);
+    endproperty
+    a_full_count :
+    assert property (p_full_count)
+    else $error("two reports held without a complete slot");
+
+    property p_source_order;
+      @(posedge clk) disable iff (!rst_n) source_take |-> (slot_seq_q[rd_slot[s]] == take_seq_q);
+    endproperty
+    a_source_order :
+    assert property (p_source_order)
+    else $error("exception reports of one source taken out of order");
+
+    property p_take_after_accept;
+      @(posedge clk) disable iff (!rst_n) source_take |-> (take_seq_q != accept_seq_q);
+    endproperty
+    a_take_after_accept :
+    assert property (p_take_after_accept)
+    else $error("exception report taken before it was staged");
+  end
 
   // Each counter belongs to one unit
   property p_enc_ids;
@@ -294,5 +390,16 @@ bind al_pwr_csr al_csr_chk u_csr_chk (
     .fifo_push(u_exc.mov_active_q),
     .fifo_push_ready(u_exc.fifo_in_ready),
     .fifo_level(u_exc.fifo_level),
+    .stage_accept(u_exc.stage_accept),
+    .start_lost(u_exc.start_lost),
+    .wr_slot(u_exc.wr_slot_q),
+    .rd_slot(u_exc.rd_slot_q),
+    .slot_full(u_exc.slot_full_q),
+    .take(u_exc.take),
+    .grant_lost(u_exc.grant_lost),
+    .pick(u_exc.pick),
+    .mov_last(u_exc.mov_last),
+    .mov_src(u_exc.mov_src_q),
+    .mov_slot(u_exc.mov_slot_q),
     .stat_count(u_stats.stat_count_q)
 );

@@ -1,4 +1,5 @@
 // al_pwr_csr unit testbench: APB registers, commands, interrupt, statistics, exception queue
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -67,6 +68,7 @@ struct Report {
   int source = 0;
   std::vector<uint64_t> beats;
   int snap = 0;
+  int gap = 0;
 };
 
 Report make_report(std::mt19937& rng, int source, uint32_t tag, int snap) {
@@ -83,6 +85,134 @@ Report make_report(std::mt19937& rng, int source, uint32_t tag, int snap) {
 }
 
 uint8_t last_keep(int snap) { return (snap % 8 == 0) ? 0xff : uint8_t((1u << (snap % 8)) - 1); }
+
+// Cycle model of the exception staging, the arbiter and the FIFO level, for exact loss counts
+class ExcModel {
+ public:
+  static constexpr int kSources = 3;
+  static constexpr int kMaxBeats = 11;
+  static constexpr int kDepth = 512;
+
+  uint64_t lost_start = 0;
+  uint64_t lost_room = 0;
+  std::vector<uint32_t> queued;
+
+  void reset() { *this = ExcModel(); }
+
+  void step(const bool valid[kSources], const bool last[kSources], const uint64_t data[kSources], bool out_ready) {
+    int level = int(wr_ptr_ - rd_ptr_);
+    bool start_lost[kSources], accept[kSources], store[kSources], done[kSources], head[kSources];
+    int head_len[kSources], wr[kSources], rd[kSources];
+    for (int s = 0; s < kSources; s++) {
+      Source& x = src_[s];
+      wr[s] = x.wr;
+      rd[s] = x.rd;
+      bool start = valid[s] && !x.fill && !x.skip;
+      start_lost[s] = start && x.slot[x.wr].full;
+      accept[s] = start && !start_lost[s];
+      store[s] = accept[s] || (valid[s] && x.fill && x.count < kMaxBeats);
+      done[s] = valid[s] && last[s] && (x.fill || accept[s]);
+      head[s] = x.slot[x.rd].full || (valid[s] && last[s] && x.fill && x.wr == x.rd);
+      head_len[s] = x.slot[x.rd].len;
+    }
+
+    // Arbiter and mover
+    bool mov_last = active_ && mov_beat_ == mov_len_ - 1;
+    bool mov_free = !active_ || mov_last;
+    int pick = -1;
+    for (int i = 1; i <= kSources && pick < 0; i++) {
+      int s = (rr_last_ + i) % kSources;
+      if (head[s]) pick = s;
+    }
+    bool take = pick >= 0 && mov_free;
+    bool fits = take && level + head_len[pick] + (active_ ? 1 : 0) <= kDepth;
+    bool grant = take && fits;
+    bool drop = take && !fits;
+    if (mov_last) queued.push_back(src_[mov_src_].slot[mov_slot_].tag);
+    for (int s = 0; s < kSources; s++) lost_start += start_lost[s];
+    lost_room += drop;
+
+    // FIFO read side, as in al_fifo_ram
+    bool push = active_;
+    bool pop = buf_count_ > 0 && out_ready;
+    int committed = buf_count_ + (rd_pending_ ? 1 : 0) - (pop ? 1 : 0);
+    bool issue = wr_ptr_ != rd_ptr_ && committed < 2;
+
+    // Staging updates
+    for (int s = 0; s < kSources; s++) {
+      Source& x = src_[s];
+      if (valid[s]) {
+        if (start_lost[s] || x.skip) {
+          x.skip = !last[s];
+        } else {
+          x.fill = !last[s];
+          int beat = accept[s] ? 0 : x.count;
+          if (accept[s]) {
+            int snap = std::min(int((data[s] >> 48) & 0xff), 64);
+            x.slot[wr[s]].len = 3 + (snap + 7) / 8;
+            x.count = 1;
+          } else if (store[s]) {
+            x.count++;
+          }
+          if (store[s] && beat == 1) x.slot[wr[s]].tag = uint32_t(data[s] & 0xffffffff);
+        }
+      }
+      if (done[s]) {
+        x.slot[wr[s]].full = true;
+        x.wr ^= 1;
+      }
+    }
+    if (mov_last) src_[mov_src_].slot[mov_slot_].full = false;
+    if (take) {
+      src_[pick].rd ^= 1;
+      rr_last_ = pick;
+    }
+    if (drop) src_[pick].slot[rd[pick]].full = false;
+    if (grant) {
+      active_ = true;
+      mov_src_ = pick;
+      mov_slot_ = rd[pick];
+      mov_beat_ = 0;
+      mov_len_ = head_len[pick];
+    } else if (mov_last) {
+      active_ = false;
+    } else if (active_) {
+      mov_beat_++;
+    }
+
+    // FIFO pointers
+    if (push) wr_ptr_++;
+    if (issue) rd_ptr_++;
+    buf_count_ += (rd_pending_ ? 1 : 0) - (pop ? 1 : 0);
+    rd_pending_ = issue;
+  }
+
+ private:
+  struct Slot {
+    bool full = false;
+    int len = 0;
+    uint32_t tag = 0;
+  };
+  struct Source {
+    bool fill = false;
+    bool skip = false;
+    int count = 0;
+    int wr = 0;
+    int rd = 0;
+    Slot slot[2];
+  };
+  Source src_[kSources];
+  bool active_ = false;
+  int mov_src_ = 0;
+  int mov_slot_ = 0;
+  int mov_beat_ = 0;
+  int mov_len_ = 0;
+  int rr_last_ = kSources - 1;
+  uint32_t wr_ptr_ = 0;
+  uint32_t rd_ptr_ = 0;
+  bool rd_pending_ = false;
+  int buf_count_ = 0;
+};
 
 class Env {
  public:
@@ -183,6 +313,7 @@ class Env {
     for (auto& g : exc_gap_) g = 0;
     out_beats_.clear();
     received_.clear();
+    model.reset();
     if (init_done) set_init(true);
   }
 
@@ -198,6 +329,7 @@ class Env {
       drive_stats();
       drive_exc();
       drive_sad();
+      step_model();
     }
     t.eval();
     if (t.rst_n) {
@@ -297,6 +429,7 @@ class Env {
   std::array<int, 3> exc_gap_{};
   std::vector<Report> received_;
   int exc_sent = 0;
+  ExcModel model;
 
   void queue_report(const Report& r) { exc_queue_[r.source].push_back(r); }
 
@@ -401,10 +534,19 @@ class Env {
       if (is_last) {
         exc_queue_[s].pop_front();
         exc_pos_[s] = 0;
+        if (!exc_queue_[s].empty()) exc_gap_[s] = std::max(exc_gap_[s], exc_queue_[s].front().gap);
       } else {
         exc_pos_[s]++;
       }
     }
+  }
+
+  void step_model() {
+    Val_csr& t = *top_;
+    bool valid[3] = {t.enc_exc_valid != 0, t.ras_exc_valid != 0, t.dec_exc_valid != 0};
+    bool last[3] = {t.enc_exc_last != 0, t.ras_exc_last != 0, t.dec_exc_last != 0};
+    uint64_t data[3] = {t.enc_exc_data, t.ras_exc_data, t.dec_exc_data};
+    model.step(valid, last, data, t.m_exc_tready != 0);
   }
 
   void drive_sad() {
@@ -881,15 +1023,18 @@ bool test_exc_loss(Env& env) {
   match_reports(env, sent, &got);
   for (size_t i = 0; i < sent.size(); i++) env.expect(got[i] == (i < 46), "the first 46 reports are kept");
 
-  // A report that starts while the same source's previous one is still staged is lost
+  // A report that starts while both slots of its source are still held is lost
   env.write(kRegIrqStatus, 0xf);
   size_t first = sent.size();
   Report a = make_report(rng, 1, uint32_t(sent.size()), 20);
   sent.push_back(a);
   Report b = make_report(rng, 1, uint32_t(sent.size()), 0);
   sent.push_back(b);
+  Report c = make_report(rng, 1, uint32_t(sent.size()), 0);
+  sent.push_back(c);
   env.queue_report(a);
   env.queue_report(b);
+  env.queue_report(c);
   env.run(60);
 
   // Three sources finishing together are all queued
@@ -900,10 +1045,125 @@ bool test_exc_loss(Env& env) {
   }
   drain_exc(env);
   match_reports(env, sent, &got);
-  env.expect(got[first] && !got[first + 1], "back-to-back reports of one source");
-  env.expect(got[first + 2] && got[first + 3] && got[first + 4], "reports of three sources together");
-  env.expect(env.read_counter(kExcReports) == 46 + 4, "EXC_REPORTS at the end");
+  env.expect(got[first] && got[first + 1] && !got[first + 2], "back-to-back reports of one source");
+  env.expect(got[first + 3] && got[first + 4] && got[first + 5], "reports of three sources together");
+  env.expect(env.read_counter(kExcReports) == 46 + 5, "EXC_REPORTS at the end");
   env.expect(env.read_counter(kExcLost) == 14 + 1, "EXC_LOST at the end");
+  return env.errors() == 0;
+}
+
+// Counters and received reports against the staging model
+void check_against_model(Env& env, const std::vector<Report>& sent) {
+  std::vector<bool> got;
+  match_reports(env, sent, &got);
+  const ExcModel& m = env.model;
+  env.expect(env.exc_sent == int(sent.size()), "reports not all sent");
+  env.expect(env.read_counter(kExcReports) == m.queued.size(), "EXC_REPORTS against the model");
+  env.expect(env.read_counter(kExcLost) == m.lost_start + m.lost_room, "EXC_LOST against the model");
+  env.expect(m.queued.size() + m.lost_start + m.lost_room == sent.size(), "model count");
+  bool same = env.received_.size() == m.queued.size();
+  for (size_t i = 0; same && i < m.queued.size(); i++)
+    same = uint32_t(env.received_[i].beats[1] & 0xffffffff) == m.queued[i];
+  env.expect(same, "queued reports differ from the model");
+}
+
+bool test_exc_back_to_back(Env& env) {
+  env.reset();
+  std::mt19937& rng = env.rng();
+  std::vector<Report> sent;
+
+  // Two or three reports of one source, one cycle or none apart, are all queued
+  const int snaps[] = {64, 20, 0, 7};
+  for (int s = 0; s < 3; s++) {
+    for (int snap : snaps) {
+      for (int gap = 0; gap < 2; gap++) {
+        for (int n = 2; n <= 3; n++) {
+          for (int i = 0; i < n; i++) {
+            Report r = make_report(rng, s, uint32_t(sent.size()), snap);
+            r.gap = gap;
+            sent.push_back(r);
+            env.queue_report(r);
+          }
+          drain_exc(env);
+        }
+      }
+    }
+  }
+
+  // Reports of the 400 and 80-byte packets on an expired SA, tready always high
+  for (int gap : {1, 10}) {
+    for (int i = 0; i < 2; i++) {
+      Report r = make_report(rng, 0, uint32_t(sent.size()), 64);
+      r.gap = gap;
+      sent.push_back(r);
+      env.queue_report(r);
+    }
+    drain_exc(env);
+  }
+
+  check_against_model(env, sent);
+  env.expect(env.read_counter(kExcReports) == sent.size(), "EXC_REPORTS for close reports");
+  env.expect(env.read_counter(kExcLost) == 0, "EXC_LOST for close reports");
+  return env.errors() == 0;
+}
+
+bool test_exc_burst(Env& env) {
+  env.reset();
+  std::mt19937& rng = env.rng();
+  std::vector<Report> sent;
+
+  // Two reports from every source at once, all queued while the FIFO has room
+  for (int round = 0; round < 40; round++) {
+    env.exc_ready_rate = (round % 4 == 3) ? 0.0 : 1.0 - 0.25 * (round % 4);
+    for (int s = 0; s < 3; s++) {
+      for (int i = 0; i < 2; i++) {
+        Report r = make_report(rng, s, uint32_t(sent.size()), (round & 1) ? 64 : int(rng() % 65));
+        r.gap = int(rng() % 2);
+        sent.push_back(r);
+        env.queue_report(r);
+      }
+    }
+    drain_exc(env);
+  }
+  check_against_model(env, sent);
+  env.expect(env.read_counter(kExcLost) == 0, "EXC_LOST for bursts of three sources");
+  env.expect(env.read_counter(kExcReports) == sent.size(), "EXC_REPORTS for bursts of three sources");
+  return env.errors() == 0;
+}
+
+bool test_exc_flood(Env& env) {
+  env.reset();
+  std::mt19937& rng = env.rng();
+  std::vector<Report> sent;
+  env.write(kRegIrqMask, kIrqExcQueued | kIrqExcLost);
+
+  // Floods that overrun the slots, and with the host stalled also the FIFO
+  const double ready_rates[] = {1.0, 0.5, 0.1, 0.0};
+  for (int round = 0; round < 40; round++) {
+    env.exc_ready_rate = ready_rates[round % 4];
+    env.exc_valid_rate = (round % 3 == 0) ? 0.8 : 1.0;
+    bool stalled = env.exc_ready_rate == 0.0;
+    for (int s = 0; s < 3; s++) {
+      int count = stalled ? 40 + int(rng() % 30) : 4 + int(rng() % 30);
+      for (int i = 0; i < count; i++) {
+        int snap = (rng() & 1) ? int(rng() % 17) : int(rng() % 65);
+        Report r = make_report(rng, s, uint32_t(sent.size()), snap);
+        r.gap = stalled ? int(rng() % 16) : (rng() % 4 == 0) ? int(rng() % 4) : 0;
+        sent.push_back(r);
+        env.queue_report(r);
+      }
+    }
+    drain_exc(env);
+  }
+  env.exc_valid_rate = 1.0;
+
+  check_against_model(env, sent);
+  const ExcModel& m = env.model;
+  uint32_t irq_status = env.read(kRegIrqStatus);
+  env.expect((irq_status & kIrqExcLost) != 0, "EXC_LOST not raised");
+  std::printf("  %zu reports queued, %llu lost in staging, %llu lost for room\n", m.queued.size(),
+              (unsigned long long)m.lost_start, (unsigned long long)m.lost_room);
+  env.expect(m.lost_start > 0 && m.lost_room > 0, "flood did not overrun both the slots and the FIFO");
   return env.errors() == 0;
 }
 
@@ -971,7 +1231,8 @@ int main(int argc, char** argv) {
       {"commands", test_commands},           {"irq", test_irq},
       {"stats_random", test_stats_random},   {"stats_latch", test_stats_latch},
       {"exc_random", test_exc_random},       {"exc_loss", test_exc_loss},
-      {"reset_in_traffic", test_reset_in_traffic},
+      {"reset_in_traffic", test_reset_in_traffic}, {"exc_back_to_back", test_exc_back_to_back},
+      {"exc_burst", test_exc_burst},         {"exc_flood", test_exc_flood},
   };
 
   int passed = 0, failed = 0;
