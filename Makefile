@@ -33,6 +33,7 @@ include dv/tb/tb.mk
 include model/model.mk
 include dv/model/model.mk
 include dv/sim/sim.mk
+include formal/formal.mk
 
 clean:
 	rm -rf $(BUILD) rtl/all.f

@@ -78,7 +78,11 @@ module al_gcm_chk #(
     gcm_iksq_retire,
     gcm_iksq_level,
     gcm_res128_tag,
-    gcm_res256_tag
+    gcm_res256_tag,
+    gcm_res128_data,
+    gcm_res256_data,
+    gcm_oksq_head_data,
+    gcm_iksq_head_data
 );
 
   // Shared constants, most of which belong to other units
@@ -169,6 +173,10 @@ module al_gcm_chk #(
   input wire [SLOT_W:0] gcm_iksq_level;
   input wire [TAG_W-1:0] gcm_res128_tag;
   input wire [TAG_W-1:0] gcm_res256_tag;
+  input wire [AL_BLOCK_W-1:0] gcm_res128_data;
+  input wire [AL_BLOCK_W-1:0] gcm_res256_data;
+  input wire [AL_BLOCK_W-1:0] gcm_oksq_head_data;
+  input wire [AL_BLOCK_W-1:0] gcm_iksq_head_data;
 
 
 
@@ -514,6 +522,63 @@ module al_gcm_chk #(
       end
     end
   end
+
+  // Keystream retirement, the properties of the formal proof
+  // Occupancy follows the allocation count, a nonempty queue shows its
+  // oldest slot, the head is valid exactly when that slot is written, and a
+  // retired block carries the value its lane wrote.
+  logic [AL_BLOCK_W-1:0] out_value[SLOTS];
+  logic [AL_BLOCK_W-1:0] in_value [SLOTS];
+
+  always @(posedge clk) begin
+    if (gcm_oksq_wr_a_valid) out_value[gcm_res128_tag[SLOT_W-1:0]] <= gcm_res128_data;
+    if (gcm_oksq_wr_b_valid) out_value[gcm_res256_tag[SLOT_W-1:0]] <= gcm_res256_data;
+    if (gcm_iksq_wr_a_valid) in_value[gcm_res128_tag[SLOT_W-1:0]] <= gcm_res128_data;
+    if (gcm_iksq_wr_b_valid) in_value[gcm_res256_tag[SLOT_W-1:0]] <= gcm_res256_data;
+  end
+
+  wire out_head_oldest = out_allocated[gcm_oksq_head_slot] &&
+      (out_number[gcm_oksq_head_slot] == out_retire_count);
+  wire in_head_oldest = in_allocated[gcm_iksq_head_slot] &&
+      (in_number[gcm_iksq_head_slot] == in_retire_count);
+
+  a_oksq_occupancy :
+  assert property (@(posedge clk) disable iff (!active)
+      gcm_oksq_level == (SLOT_W + 1)'(out_issue_count - out_retire_count));
+
+  a_iksq_occupancy :
+  assert property (@(posedge clk) disable iff (!active)
+      gcm_iksq_level == (SLOT_W + 1)'(in_issue_count - in_retire_count));
+
+  a_oksq_alloc_unused :
+  assert property (@(posedge clk) disable iff (!active)
+      gcm_oksq_alloc |-> !out_allocated[gcm_oksq_alloc_slot]);
+
+  a_iksq_alloc_unused :
+  assert property (@(posedge clk) disable iff (!active)
+      gcm_iksq_alloc |-> !in_allocated[gcm_iksq_alloc_slot]);
+
+  a_oksq_head_order :
+  assert property (@(posedge clk) disable iff (!active) gcm_oksq_level != '0 |-> out_head_oldest);
+
+  a_iksq_head_order :
+  assert property (@(posedge clk) disable iff (!active) gcm_iksq_level != '0 |-> in_head_oldest);
+
+  a_oksq_head_filled :
+  assert property (@(posedge clk) disable iff (!active)
+      gcm_oksq_head_valid == ((gcm_oksq_level != '0) && out_written[gcm_oksq_head_slot]));
+
+  a_iksq_head_filled :
+  assert property (@(posedge clk) disable iff (!active)
+      gcm_iksq_head_valid == ((gcm_iksq_level != '0) && in_written[gcm_iksq_head_slot]));
+
+  a_oksq_value :
+  assert property (@(posedge clk) disable iff (!active)
+      gcm_oksq_retire |-> gcm_oksq_head_data == out_value[gcm_oksq_head_slot]);
+
+  a_iksq_value :
+  assert property (@(posedge clk) disable iff (!active)
+      gcm_iksq_retire |-> gcm_iksq_head_data == in_value[gcm_iksq_head_slot]);
 
 endmodule
 

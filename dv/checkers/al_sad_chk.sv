@@ -61,7 +61,15 @@ module al_sad_chk (
     input logic replay_data_access,
     input logic replay_mnt_access,
     input logic replay_start,
-    input logic replay_write
+    input logic replay_write,
+    input logic [1:0] sad_crsp_status,
+    input logic [7:0] replay_row,
+    input logic replay_top_write,
+    input logic [63:0] replay_top_wdata,
+    input logic replay_window_write,
+    input logic [255:0] replay_window_wdata,
+    input logic replay_mode_write,
+    input logic [7:0] replay_mode_gen
 );
 
   localparam int WAYS = 4;
@@ -304,6 +312,128 @@ module al_sad_chk (
   a_spi_unique :
   assert property (@(posedge clk) disable iff (!rst_n) spi_write |-> !spi_dup);
 
+  // Replay window, the properties of the formal proof
+  // Shadows of every top, window and generation follow the RAM writes. A
+  // commit response must match the rule applied to the shadows, a commit
+  // write must move the window as the rule says, and no number is accepted
+  // twice between two installs of an SA.
+  localparam logic [1:0] COMMIT_OK = 2'd0;
+  localparam logic [1:0] COMMIT_REPLAY = 2'd1;
+  localparam logic [1:0] COMMIT_STALE = 2'd2;
+
+  logic [63:0] top_shadow_q[256];
+  logic [255:0] window_shadow_q[256];
+  logic [7:0] gen_shadow_q[256];
+  logic [255:0] top_known_q;
+  logic [255:0] window_known_q;
+  logic [255:0] gen_known_q;
+  logic [31:0] install_count_q[256];
+  logic [7:0] cmt_index_q;
+  logic [63:0] cmt_seq_q;
+  logic [7:0] cmt_gen_q;
+  bit accepted_q[string];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_known_q <= '0;
+      window_known_q <= '0;
+      gen_known_q <= '0;
+      for (int i = 0; i < 256; i++) install_count_q[i] <= '0;
+    end else begin
+      if (replay_top_write && replay_mnt_access) begin
+        install_count_q[replay_row] <= install_count_q[replay_row] + 1;
+      end
+      if (replay_top_write) top_known_q[replay_row] <= 1'b1;
+      if (replay_window_write) window_known_q[replay_row] <= 1'b1;
+      if (replay_mode_write) gen_known_q[replay_row] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replay_top_write) top_shadow_q[replay_row] <= replay_top_wdata;
+    if (replay_window_write) window_shadow_q[replay_row] <= replay_window_wdata;
+    if (replay_mode_write) gen_shadow_q[replay_row] <= replay_mode_gen;
+    if (commit_accept) begin
+      cmt_index_q <= dec_cmt_index;
+      cmt_seq_q   <= dec_cmt_seq;
+      cmt_gen_q   <= dec_cmt_gen;
+    end
+  end
+
+  wire [63:0] cmt_top = top_shadow_q[cmt_index_q];
+  wire [255:0] cmt_window = window_shadow_q[cmt_index_q];
+  wire cmt_known = top_known_q[cmt_index_q] && window_known_q[cmt_index_q] &&
+      gen_known_q[cmt_index_q];
+  wire [63:0] cmt_ahead = cmt_seq_q - cmt_top;
+  wire cmt_above = cmt_seq_q > cmt_top;
+  wire cmt_fresh = (cmt_top - cmt_seq_q < 64'd256) && !cmt_window[cmt_seq_q[7:0]];
+  wire cmt_stale = !in_valid_bits[cmt_index_q] || (gen_shadow_q[cmt_index_q] != cmt_gen_q);
+  wire [1:0] cmt_expect = cmt_stale ? COMMIT_STALE :
+      ((cmt_above || cmt_fresh) ? COMMIT_OK : COMMIT_REPLAY);
+  wire cmt_ok = sad_crsp_valid && (sad_crsp_status == COMMIT_OK);
+
+  // Window after an accepted number, bit by bit
+  logic [255:0] cmt_window_next;
+  always_comb begin
+    for (int p = 0; p < 256; p++) begin
+      logic [7:0] offset;
+      offset = 8'(p) - cmt_top[7:0];
+      cmt_window_next[p] = (8'(p) == cmt_seq_q[7:0]) || (cmt_window[p] && !(cmt_above &&
+          (cmt_ahead >= 64'd256 || (offset != 8'd0 && 64'(offset) < cmt_ahead))));
+    end
+  end
+
+  string cmt_key;
+  logic  cmt_seen;
+  always_comb begin
+    cmt_key  = $sformatf("%0d/%0d/%0d", cmt_index_q, install_count_q[cmt_index_q], cmt_seq_q);
+    cmt_seen = accepted_q.exists(cmt_key);
+  end
+
+  // The accepted number is recorded one cycle after its response, so the
+  // assertion on that response never sees its own entry
+  string ok_key_q;
+  logic  ok_pend_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ok_pend_q <= 1'b0;
+    end else begin
+      ok_pend_q <= cmt_ok;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmt_ok) ok_key_q <= cmt_key;
+  end
+
+  // An associative array takes only blocking writes
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) accepted_q.delete();
+    else if (ok_pend_q) accepted_q[ok_key_q] = 1'b1;
+  end
+  /* verilator lint_on BLKSEQ */
+
+  a_commit_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sad_crsp_valid && cmt_known |-> sad_crsp_status == cmt_expect);
+  a_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_ok |-> !cmt_seen)
+  else $error("SA, install and sequence %s accepted twice", cmt_key);
+  a_commit_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_top_write && !replay_mnt_access && cmt_known |-> replay_top_wdata == cmt_seq_q &&
+      cmt_above);
+  a_commit_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_window_write && !replay_mnt_access && cmt_known |-> cmt_ok &&
+      replay_window_wdata == cmt_window_next);
+  a_commit_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_ok |-> replay_window_write && replay_row == cmt_index_q &&
+      (replay_top_write == cmt_above));
+
 endmodule
 
 bind al_sad al_sad_chk u_sad_chk (
@@ -365,5 +495,13 @@ bind al_sad al_sad_chk u_sad_chk (
     .replay_data_access(u_replay.start_commit || u_replay.start_check || u_replay.commit_write),
     .replay_mnt_access(u_replay.row_mnt),
     .replay_start(u_replay.start_commit || u_replay.start_check),
-    .replay_write(u_replay.commit_write)
+    .replay_write(u_replay.commit_write),
+    .sad_crsp_status(sad_crsp_status),
+    .replay_row(u_replay.row_addr),
+    .replay_top_write(u_replay.top_cs && u_replay.top_we),
+    .replay_top_wdata(u_replay.top_wdata),
+    .replay_window_write(u_replay.window_cs && u_replay.window_we),
+    .replay_window_wdata(u_replay.window_wdata),
+    .replay_mode_write(u_replay.mode_cs && u_replay.mode_we),
+    .replay_mode_gen(u_replay.mnt_mode_wdata[39:32])
 );
