@@ -258,6 +258,7 @@ struct Datagram {
   std::set<size_t> pages;
   size_t end = 0;
   bool end_known = false;
+  bool short_stream = false;  // a fragment ended before its total length
 };
 
 using DatagramKey = std::tuple<uint32_t, uint32_t, uint8_t, uint16_t>;
@@ -749,13 +750,6 @@ InboundResult Model::Impl::reassemble(const Bytes& stream, const HeaderView& v,
   const size_t first = size_t(v.offset) * 8;
   const size_t last = first + v.total_length - size_t(v.header_bytes);
 
-  // The behaviour for a short fragment is not specified
-  if (stream.size() < v.total_length) {
-    exact = false;
-    result.unmodelled = true;
-    return result;
-  }
-
   // Open a datagram, evicting the oldest when every context is taken
   auto found = datagrams.find(key);
   if (found == datagrams.end()) {
@@ -814,8 +808,13 @@ InboundResult Model::Impl::reassemble(const Bytes& stream, const HeaderView& v,
   FragmentPart part;
   part.first = first;
   part.last = last;
-  part.payload.assign(stream.begin() + v.header_bytes, stream.begin() + long(v.total_length));
+  // A short fragment keeps its declared extent, and the rows it never
+  // wrote make the datagram short
+  const size_t available = std::min(stream.size(), v.total_length);
+  part.payload.assign(stream.begin() + v.header_bytes, stream.begin() + long(available));
+  part.payload.resize(last - first, 0);
   part.ingress = ingress;
+  if (stream.size() < v.total_length) d.short_stream = true;
   d.parts.push_back(std::move(part));
   if (first == 0) d.first_header.assign(stream.begin(), stream.begin() + v.header_bytes);
   if (!v.mf) {
@@ -842,10 +841,11 @@ InboundResult Model::Impl::reassemble(const Bytes& stream, const HeaderView& v,
               datagram.begin() + long(kIpHeaderBytes + piece.first));
     datagram_ingress += piece.ingress;
   }
+  const bool short_stream = d.short_stream;
   free_pages += int(d.pages.size());
   datagrams.erase(found);
   count(kRasReassembled);
-  return esp_packet(datagram.data(), total, kIpHeaderBytes, false, datagram_ingress);
+  return esp_packet(datagram.data(), total, kIpHeaderBytes, short_stream, datagram_ingress);
 }
 
 void Model::ras_timeout() {

@@ -110,8 +110,7 @@ struct InboundResult {
   // DEC_REPLAY drops only: the counter the hardware uses instead when the
   // pre-check saw the window before an earlier packet of the SA committed
   int alt_drop_stat = -1;
-  bool held = false;        // fragment stored for reassembly, so far counted as received only
-  bool unmodelled = false;  // short fragment, which the model does not follow
+  bool held = false;  // fragment stored for reassembly, so far counted as received only
 };
 
 // Options of a peer ESP packet, for building good and bad inbound traffic

@@ -347,6 +347,7 @@ void Env::flush_tb_state() {
   frames_sent = 0;
   red_delivered = 0;
   red_crossed = 0;
+  overtaken_most = 0;
   exc_seen.clear();
   exc_expected.clear();
 }
@@ -426,7 +427,15 @@ uint64_t Env::read_counter(int n) {
 
 void Env::set_ras_enable(bool on) {
   write(reg::kCtrl, on ? 1 : 0);
-  model.set_ras_enable(on);
+  auto e = std::make_shared<InEntry>();
+  e->is_ras_ctrl = true;
+  e->ras_on = on;
+  in_log_.push_back(e);
+}
+
+void Env::set_ras_timer(uint16_t timeout_ticks, uint16_t prescale_cycles) {
+  write(reg::kRasTimeout, timeout_ticks);
+  write(reg::kRasPrescale, prescale_cycles);
 }
 
 uint8_t Env::command(al::CmdOp op, bool inbound, uint8_t index, const al::SaConfig& cfg) {
@@ -555,6 +564,10 @@ void Env::drain(uint64_t quiet) {
   }
   last_progress = cycle;
   while (!(sources_idle() && cycle - last_progress >= quiet)) tick();
+}
+
+void Env::settle_inbound() {
+  while (!in_log_.empty()) in_resolve_front();
 }
 
 void Env::collect_exceptions() {
@@ -791,6 +804,10 @@ void Env::in_resolve_front() {
     apply_in_cmd(*e);
     return;
   }
+  if (e->is_ras_ctrl) {
+    model.set_ras_enable(e->ras_on);
+    return;
+  }
   al::InboundResult r = model.black_in(e->stream);
   collect_exceptions();
 
@@ -835,6 +852,19 @@ bool Env::in_take_crossed(const Frame& f) {
     if (!seq_accepted_.insert(key).second)
       error("sequence number %llu accepted twice on inbound SA %d",
             static_cast<unsigned long long>(x.seq), f.user);
+
+    // Every datagram ahead of a whole packet that leaves early is overtaken
+    if (!x.reassembled) {
+      for (size_t j = 0; j < i; j++) {
+        ExpRed& d = in_exp_[j];
+        d.overtaken++;
+        overtaken_most = std::max(overtaken_most, d.overtaken);
+        if (d.overtaken == overtake_limit + 1)
+          error("ready datagram of %zu bytes SA %d (sequence %llu) overtaken by more than %d "
+                "whole packets",
+                d.p.data.size(), d.p.sa, static_cast<unsigned long long>(d.seq), overtake_limit);
+      }
+    }
     in_exp_.erase(in_exp_.begin() + long(i));
     red_crossed++;
     return true;

@@ -142,6 +142,8 @@ struct OutEntry {
 
 struct InEntry {
   bool is_cmd = false;
+  bool is_ras_ctrl = false;  // CTRL.RAS_EN write, in black order
+  bool ras_on = false;
   Bytes stream;
   uint64_t id = 0;
   int64_t accept = -1;
@@ -167,6 +169,7 @@ struct ExpRed {
   size_t ingress = 0;
   uint64_t seq = 0;
   bool reassembled = false;  // completed by an outer fragment
+  int overtaken = 0;         // whole packets that left red out ahead of this datagram
 };
 
 // SA mirror as applied to the model, for the independent checks
@@ -219,7 +222,10 @@ class Env {
   void write_shadows(const al::SaConfig& cfg);
   // SA_CMD with the shadows as they are; the write's access phase is the next cycle
   uint8_t issue_command(al::CmdOp op, bool inbound, uint8_t index, const al::SaConfig& cfg);
+  // CTRL.RAS_EN, applied to the model between the black packets sent so far
+  // and the ones sent after the call
   void set_ras_enable(bool on);
+  void set_ras_timer(uint16_t timeout_ticks, uint16_t prescale_cycles);
 
   // traffic
   void send_red(const Bytes& stream, uint8_t sa, uint64_t release = 0);
@@ -227,6 +233,8 @@ class Env {
   bool sources_idle() const { return red_in.idle() && black_in.idle(); }
   void wait_sources(uint64_t limit = 2000000);
   void drain(uint64_t quiet = 3000);
+  // Runs every black packet sent so far through the model
+  void settle_inbound();
 
   // checks
   void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
@@ -240,6 +248,8 @@ class Env {
   uint64_t frames_sent = 0;
   uint64_t red_delivered = 0;
   uint64_t red_crossed = 0;  // left ahead of an earlier packet of the other kind
+  int overtake_limit = 128;  // whole packets that may leave ahead of a ready datagram
+  int overtaken_most = 0;
   std::vector<Bytes> exc_seen;
   std::vector<Bytes> exc_expected;
   uint64_t last_progress = 0;

@@ -1086,6 +1086,595 @@ void t_tput_1518(Env& env) { throughput(env, "1518", {{1518, 1}}, 1500, 100); }
 void t_tput_mix(Env& env) { throughput(env, "7:4:1", {{64, 7}, {594, 4}, {1518, 1}}, 3000, 100); }
 void t_tput_load10(Env& env) { throughput(env, "1518", {{1518, 1}}, 150, 10); }
 
+// ---------------------------------------------------------------------------
+// Reassembly at the top level
+
+constexpr int kRasPages = 512;
+constexpr int kScanCycles = 200;
+constexpr int kFillDatagrams = 14;
+constexpr int kJumboInner = 9198;
+constexpr int kFillLastInner = 7860;  // 7,896 ESP bytes, 31 pages after 13 of 37
+
+struct RasTimer {
+  int ticks = 1000;
+  int prescale = 8000;
+  // A datagram has timed out by then, scan included
+  uint64_t span() const { return uint64_t(ticks + 1) * uint64_t(prescale) + kScanCycles; }
+};
+
+RasTimer program_timer(Env& env, int ticks, int prescale) {
+  env.set_ras_timer(uint16_t(ticks), uint16_t(prescale));
+  RasTimer t;
+  t.ticks = ticks;
+  t.prescale = prescale;
+  return t;
+}
+
+// Payload bytes [first, last) of a whole outer packet as one fragment
+Bytes piece(const Bytes& packet, size_t first, size_t last, bool mf) {
+  Bytes out(packet.begin(), packet.begin() + 20);
+  out.insert(out.end(), packet.begin() + long(20 + first), packet.begin() + long(20 + last));
+  put16(out, 2, uint16_t(out.size()));
+  put16(out, 6, uint16_t((mf ? 0x2000 : 0) | (first / 8)));
+  fix_checksum(out);
+  return out;
+}
+
+// A fragment at any offset with filler payload, under another packet's header
+Bytes piece_at(Env& env, const Bytes& packet, size_t first, size_t length, bool mf) {
+  Bytes out(packet.begin(), packet.begin() + 20);
+  for (size_t i = 0; i < length; i++) out.push_back(uint8_t(env.rng.next()));
+  put16(out, 2, uint16_t(out.size()));
+  put16(out, 6, uint16_t((mf ? 0x2000 : 0) | (first / 8)));
+  fix_checksum(out);
+  return out;
+}
+
+// Halves of a whole outer packet, split on an 8-byte boundary
+std::pair<Bytes, Bytes> halves(const Bytes& packet) {
+  size_t end = packet.size() - 20;
+  size_t cut = (end / 2) & ~size_t(7);
+  return {piece(packet, 0, cut, true), piece(packet, cut, end, false)};
+}
+
+// Waits one timeout after black in has gone quiet, so that every open or
+// poisoned datagram has timed out, and lets the model do the same
+void expire(Env& env, const RasTimer& timer) {
+  env.wait_sources();
+  env.run(timer.span());
+  env.settle_inbound();
+  env.model.ras_timeout();
+}
+
+// Polls the inbound byte counters until every accepted byte has left or been
+// dropped, for traffic whose drops show nothing at the ports
+void wait_balanced(Env& env) {
+  env.wait_sources();
+  for (int guard = 0; guard < 200; guard++) {
+    uint64_t rx = env.read_counter(al::kInRxBytes);
+    uint64_t done = env.read_counter(al::kInTxBytes) + env.read_counter(al::kRasDropBytes) +
+                    env.read_counter(al::kDecDropBytes);
+    if (rx == done) return;
+    env.run(1000);
+  }
+  env.error("inbound byte counters never balanced");
+}
+
+// Fourteen datagrams that need all 512 pages at once. Everything but an
+// 8-byte filler inside each is sent first, so a page that never came back to
+// the free list forces an eviction. Later fragments start on 256-byte slot
+// boundaries and share no slot with one already stored.
+void fill_buffer(Env& env, Peer& p) {
+  env.settle_inbound();
+  if (env.model.ras_open() != 0 || env.model.ras_free_pages() != kRasPages)
+    env.error("model holds %d datagrams and %d free pages before the full-buffer workload",
+              env.model.ras_open(), env.model.ras_free_pages());
+  std::vector<Bytes> early, fillers;
+  std::vector<std::vector<Bytes>> aligned(kFillDatagrams);
+  for (int k = 0; k < kFillDatagrams; k++) {
+    Bytes whole = peer_packet(p, inner(env, k + 1 < kFillDatagrams ? kJumboInner : kFillLastInner));
+    size_t end = whole.size() - 20;
+    early.push_back(piece(whole, 0, 1000, true));
+    early.push_back(piece(whole, 1008, 1280, true));
+    for (size_t first = 1280; first < end; first += 1280)
+      aligned[size_t(k)].push_back(
+          piece(whole, first, std::min(first + 1280, end), first + 1280 < end));
+    fillers.push_back(piece(whole, 1000, 1008, true));
+  }
+  uint64_t evicted = env.read_counter(al::kRasEvicted);
+  for (const Bytes& b : early) env.send_black(b);
+  for (size_t i = 0;; i++) {
+    bool any = false;
+    for (const auto& list : aligned) {
+      if (i >= list.size()) continue;
+      env.send_black(list[i]);
+      any = true;
+    }
+    if (!any) break;
+  }
+  env.wait_sources();
+  env.run(300);
+  env.settle_inbound();
+  if (env.model.ras_free_pages() != 0)
+    env.error("full-buffer workload leaves %d pages free in the model", env.model.ras_free_pages());
+  uint64_t now = env.read_counter(al::kRasEvicted);
+  if (now != evicted)
+    env.error("%llu datagrams evicted while the full-buffer workload took the 512 pages, so "
+              "pages were still held from earlier traffic",
+              static_cast<unsigned long long>(now - evicted));
+  for (const Bytes& b : fillers) env.send_black(b);
+  env.wait_sources();
+}
+
+void t_ras_loopback(Env& env) {
+  env.reset();
+  env.budget = 6000000;
+  env.loopback = true;
+  env.set_ras_enable(true);
+  program_timer(env, 200, 500);
+  random_flow(env, 0.8, 0.7, false);
+  install_pair(env, 0, make_cfg(env, false, false, false, kDfClear, 1024));
+  install_pair(env, 1, make_cfg(env, true, false, false, kDfClear, 1492));
+  install_pair(env, 2, make_cfg(env, true, true, false, kDfClear, 1024, 64, kSeq32Max - 30));
+  install_pair(env, 3, make_cfg(env, false, false, false, kDfSet, 1492));
+
+  uint64_t fragments = 0, whole = 0, fragmented = 0;
+  auto next = env.black_out.on_frame;
+  env.black_out.on_frame = [&, next](const Frame& f) {
+    next(f);
+    if (f.abort) return;
+    Ipv4 h = parse_ipv4(f.data);
+    if (h.mf || h.offset) {
+      fragments++;
+      if (h.offset == 0) fragmented++;
+    } else {
+      whole++;
+    }
+  };
+  int count = 100;
+  for (int n = 0; n < count; n++) {
+    int sa = n % 3;
+    env.send_red(inner(env, random_size(env, 20, kJumboInner)), uint8_t(sa));
+    // DF set and small enough to fit the MTU
+    if (n % 10 == 0) env.send_red(inner(env, env.rng.range(20, 1400)), 3);
+  }
+  env.finish();
+  auto& c = env.final_counters;
+  uint64_t sent = uint64_t(count + count / 10);
+  if (c[al::kOutTxPkts] != sent || c[al::kInTxPkts] != sent)
+    env.error("%llu red packets sent, %llu left black out and %llu came back on red out",
+              static_cast<unsigned long long>(sent),
+              static_cast<unsigned long long>(c[al::kOutTxPkts]),
+              static_cast<unsigned long long>(c[al::kInTxPkts]));
+  if (c[al::kInRxPkts] != fragments + whole)
+    env.error("IN_RX_PKTS %llu, but %llu frames were looped back",
+              static_cast<unsigned long long>(c[al::kInRxPkts]),
+              static_cast<unsigned long long>(fragments + whole));
+  if (c[al::kRasReassembled] != fragmented)
+    env.error("RAS_REASSEMBLED %llu, but %llu packets left fragmented",
+              static_cast<unsigned long long>(c[al::kRasReassembled]),
+              static_cast<unsigned long long>(fragmented));
+  if (c[al::kInTxPkts] != whole + c[al::kRasReassembled])
+    env.error("IN_TX_PKTS is not the whole packets plus the reassembled datagrams");
+  if (c[al::kInRxBytes] != c[al::kInTxBytes] || c[al::kOutRxBytes] != c[al::kOutTxBytes])
+    env.error("bytes dropped in a loopback without errors");
+  env.note("%llu packets looped back, %llu of them as %llu fragments",
+           static_cast<unsigned long long>(sent), static_cast<unsigned long long>(fragmented),
+           static_cast<unsigned long long>(fragments));
+}
+
+// Second fragment of datagram 2, first of datagram 1, whole packet 3, second
+// of 1, first of 2: red out must carry 3, 1, 2
+void t_ras_three_packet(Env& env) {
+  env.reset();
+  env.set_ras_enable(true);
+  program_timer(env, 100, 500);
+  Peer p = make_peer(env, 5, true, false);
+  std::vector<Bytes> seen;
+  auto next = env.red_out.on_frame;
+  env.red_out.on_frame = [&, next](const Frame& f) {
+    next(f);
+    seen.push_back(f.data);
+  };
+  const int sizes[4][3] = {{800, 800, 100}, {3000, 1500, 1400}, {60, 4000, 20}, {9198, 2000, 700}};
+  for (int round = 0; round < 4; round++) {
+    if (round >= 2) {
+      env.black_in.gate.flow = Flow{0.6, 0.01, 5, 60};
+      env.red_out.gate.flow = Flow{0.5, 0.01, 20, 200};
+    }
+    Bytes in1 = inner(env, sizes[round][0]);
+    Bytes in2 = inner(env, sizes[round][1]);
+    Bytes in3 = inner(env, sizes[round][2]);
+    auto d1 = halves(peer_packet(p, in1));
+    auto d2 = halves(peer_packet(p, in2));
+    Bytes w = peer_packet(p, in3);
+    seen.clear();
+    env.send_black(d2.second);
+    env.send_black(d1.first);
+    env.send_black(w);
+    env.send_black(d1.second);
+    env.send_black(d2.first);
+    env.wait_sources();
+    for (int guard = 0; seen.size() < 3 && guard < 20000; guard++) env.tick();
+    const Bytes* want[3] = {&in3, &in1, &in2};
+    bool same = seen.size() == 3;
+    for (size_t i = 0; same && i < 3; i++) same = seen[i] == *want[i];
+    if (!same) {
+      std::string got;
+      for (const Bytes& b : seen)
+        got += " " + std::to_string(b == in1 ? 1 : b == in2 ? 2 : b == in3 ? 3 : 0);
+      env.error("round %d: red out carried%s, expected 3 1 2", round, got.c_str());
+    }
+  }
+  env.finish();
+  if (env.final_counters[al::kRasReassembled] != 8) env.error("RAS_REASSEMBLED is not 8");
+}
+
+// A fragment of a datagram that is complete but still held in al_ras. Two
+// jumbo packets ahead of it fill the commit buffer while red out is held, so
+// the datagram cannot have left al_ras when the late fragment arrives.
+void t_ras_overlap_after_complete(Env& env) {
+  env.reset();
+  env.set_ras_enable(true);
+  RasTimer timer = program_timer(env, 60, 250);
+  Peer p = make_peer(env, 9, false, false);
+  std::vector<Bytes> seen;
+  auto next = env.red_out.on_frame;
+  env.red_out.on_frame = [&, next](const Frame& f) {
+    next(f);
+    seen.push_back(f.data);
+  };
+  for (int round = 0; round < 2; round++) {
+    seen.clear();
+    env.red_out.gate.hold_off = true;
+    env.send_black(peer_packet(p, inner(env, kJumboInner)));
+    env.send_black(peer_packet(p, inner(env, kJumboInner)));
+    env.send_black(peer_packet(p, inner(env, 2000)));
+    Bytes in = inner(env, 2500);
+    Bytes d = peer_packet(p, in);
+    std::vector<Bytes> frags = al::Model::fragment(d, 1024);
+    for (const Bytes& f : frags) env.send_black(f);
+    // an overlapping fragment, then an exact copy of the first one
+    env.send_black(round == 0 ? piece(d, 504, 1504, true) : frags[0]);
+    uint64_t start = env.cycle;
+    while (!env.black_in.idle() && env.cycle - start < 40000) env.tick();
+    if (!env.black_in.idle()) env.error("round %d: black in stalled with red out held", round);
+    env.run(400);
+    env.red_out.gate.hold_off = false;
+    for (int guard = 0; seen.size() < 4 && guard < 40000; guard++) env.tick();
+    // The merge may put the datagram ahead of the 2,000-byte whole packet
+    if (seen.size() != 4 || std::find(seen.begin() + 2, seen.end(), in) == seen.end())
+      env.error("round %d: the completed datagram did not leave intact after the jumbo packets",
+                round);
+    else if (seen[3] != in)
+      env.note("round %d: the datagram left ahead of the last whole packet", round);
+  }
+  expire(env, timer);
+  uint64_t timeouts = env.read_counter(al::kRasTimeout);
+  uint64_t overlaps = env.read_counter(al::kRasOverlap) + env.read_counter(al::kRasDuplicate) +
+                      env.read_counter(al::kRasPoisoned);
+  if (timeouts != 2 || overlaps != 0)
+    env.error("late fragments counted RAS_TIMEOUT %llu and overlap, duplicate or poisoned %llu, "
+              "expected 2 and 0",
+              static_cast<unsigned long long>(timeouts), static_cast<unsigned long long>(overlaps));
+  program_timer(env, 200, 1000);
+  fill_buffer(env, p);
+  env.finish();
+}
+
+// Reassembly rules, each on its own datagram, with the counters worked out
+// here from the rules as well as by the model
+void t_ras_rules(Env& env) {
+  env.reset();
+  env.set_ras_enable(true);
+  RasTimer timer = program_timer(env, 100, 200);
+  Peer p = make_peer(env, 11, true, false);
+  uint64_t rx_pkts = 0, rx_bytes = 0, tx_bytes = 0, dec_bytes = 0;
+  auto send = [&](const Bytes& b) {
+    env.send_black(b);
+    rx_pkts++;
+    rx_bytes += b.size();
+  };
+
+  // Duplicates of a first and a last fragment, then completion
+  Bytes a = peer_packet(p, inner(env, 2500));
+  size_t a_end = a.size() - 20;
+  Bytes a1 = piece(a, 0, 1000, true), a2 = piece(a, 1000, 2000, true),
+        a3 = piece(a, 2000, a_end, false);
+  for (const Bytes* b : {&a1, &a3, &a1, &a3, &a2}) send(*b);
+  tx_bytes = a1.size() + a2.size() + a3.size();
+
+  // Overlap, then later fragments of the poisoned datagram
+  Bytes b = peer_packet(p, inner(env, 2500));
+  send(piece(b, 0, 1000, true));
+  send(piece(b, 504, 1504, true));
+  send(piece(b, 1000, 2000, true));
+  send(piece(b, 2000, b.size() - 20, false));
+
+  // 17th fragment, then an 18th
+  Bytes c = peer_packet(p, inner(env, 800));
+  for (size_t i = 0; i < 18; i++) send(piece(c, i * 40, i * 40 + 40, true));
+
+  // Past 9,472 bytes, after a stored fragment and as the first of a datagram
+  Bytes d = peer_packet(p, inner(env, 2500));
+  send(piece(d, 0, 1000, true));
+  send(piece_at(env, d, 9000, 600, true));
+  send(piece(d, 1000, 2000, true));
+  Bytes e = peer_packet(p, inner(env, 2500));
+  send(piece_at(env, e, 9400, 200, true));
+  send(piece(e, 0, 1000, true));
+
+  // End consistency, all six orders of [0,1480) MF, [2000,2480) last, [2480,3000) MF
+  int orders[6][3] = {{0, 1, 2}, {0, 2, 1}, {1, 0, 2}, {1, 2, 0}, {2, 0, 1}, {2, 1, 0}};
+  for (auto& order : orders) {
+    Bytes g = peer_packet(p, inner(env, 3000));
+    Bytes parts[3] = {piece(g, 0, 1480, true), piece(g, 2000, 2480, false),
+                      piece(g, 2480, 3000, true)};
+    for (int k : order) send(parts[k]);
+  }
+
+  // An open datagram that times out
+  Bytes t = peer_packet(p, inner(env, 2500));
+  send(piece(t, 0, 1000, true));
+
+  // A fragment whose stream ends early: the datagram completes and is dropped short
+  Bytes s = peer_packet(p, inner(env, 2500));
+  Bytes s2 = piece(s, 1000, 2000, true);
+  s2.resize(20 + 600);
+  Bytes s_parts[3] = {piece(s, 0, 1000, true), s2, piece(s, 2000, s.size() - 20, false)};
+  for (const Bytes& part : s_parts) {
+    send(part);
+    dec_bytes += part.size();
+  }
+
+  expire(env, timer);
+  struct Want {
+    int stat;
+    uint64_t value;
+  };
+  const Want wants[] = {
+      {al::kInRxPkts, rx_pkts},
+      {al::kInRxBytes, rx_bytes},
+      {al::kInTxPkts, 1},
+      {al::kInTxBytes, tx_bytes},
+      {al::kRasDropBytes, rx_bytes - tx_bytes - dec_bytes},
+      {al::kDecDropBytes, dec_bytes},
+      {al::kRasDuplicate, 2},
+      {al::kRasOverlap, 1},
+      {al::kRasTooMany, 1},
+      {al::kRasTooLarge, 2},
+      {al::kRasEnd, 6},
+      {al::kRasEvicted, 0},
+      {al::kRasTimeout, 1},
+      {al::kRasNoRoom, 0},
+      {al::kRasPoisoned, 3 + 17 + 3 + 12},
+      {al::kRasReassembled, 2},
+      {al::kDecShort, 1},
+  };
+  for (const Want& w : wants) {
+    uint64_t got = env.read_counter(w.stat);
+    if (got != w.value)
+      env.error("counter %d is %llu after the rules traffic, expected %llu", w.stat,
+                static_cast<unsigned long long>(got), static_cast<unsigned long long>(w.value));
+  }
+  program_timer(env, 200, 1000);
+  fill_buffer(env, p);
+  env.finish();
+}
+
+// 64 jumbo datagrams at MTU 1,500, drawn in random order from a sliding
+// window of eight, with 1% of the fragments lost
+void t_ras_64(Env& env) {
+  env.reset();
+  env.budget = 4000000;
+  env.set_ras_enable(true);
+  RasTimer timer = program_timer(env, 200, 1000);
+  random_flow(env, 0.9, 0.8, false);
+  Peer p = make_peer(env, 20, true, false);
+
+  struct Open {
+    std::vector<Bytes> left;
+    bool lost = false;
+  };
+  std::vector<Open> window;
+  constexpr int kDatagrams = 64;
+  constexpr size_t kWindow = 8;
+  int opened = 0, lost_fragments = 0, lost_datagrams = 0, fragments = 0;
+  while (opened < kDatagrams || !window.empty()) {
+    while (window.size() < kWindow && opened < kDatagrams) {
+      Open o;
+      o.left = al::Model::fragment(peer_packet(p, inner(env, kJumboInner)), 1500);
+      window.push_back(std::move(o));
+      opened++;
+    }
+    size_t w = size_t(env.rng.range(0, int(window.size()) - 1));
+    Open& o = window[w];
+    size_t k = size_t(env.rng.range(0, int(o.left.size()) - 1));
+    if (env.rng.chance(0.01)) {
+      lost_fragments++;
+      if (!o.lost) lost_datagrams++;
+      o.lost = true;
+    } else {
+      env.send_black(o.left[k]);
+      fragments++;
+    }
+    o.left.erase(o.left.begin() + long(k));
+    if (o.left.empty()) window.erase(window.begin() + long(w));
+  }
+  uint64_t complete = uint64_t(kDatagrams - lost_datagrams);
+
+  uint64_t start = env.cycle;
+  env.wait_sources();
+  for (int guard = 0; env.red_delivered < complete && guard < 200000; guard++) env.tick();
+  uint64_t cycles = env.cycle - start;
+  if (env.red_delivered != complete)
+    env.error("%llu of %llu complete datagrams delivered",
+              static_cast<unsigned long long>(env.red_delivered),
+              static_cast<unsigned long long>(complete));
+  uint64_t evicted = env.read_counter(al::kRasEvicted);
+  printf("ras_64: %d datagrams of %d bytes in %d fragments sent, %d fragments lost from %d "
+         "datagrams, %llu delivered of %llu complete, %llu cycles to the last delivery, "
+         "%llu evicted\n",
+         kDatagrams, kJumboInner, fragments, lost_fragments, lost_datagrams,
+         static_cast<unsigned long long>(env.red_delivered),
+         static_cast<unsigned long long>(complete), static_cast<unsigned long long>(cycles),
+         static_cast<unsigned long long>(evicted));
+
+  expire(env, timer);
+  printf("ras_64: RAS_TIMEOUT %llu after one timeout of %llu cycles\n",
+         static_cast<unsigned long long>(env.read_counter(al::kRasTimeout)),
+         static_cast<unsigned long long>(timer.span()));
+  fill_buffer(env, p);
+  env.finish();
+}
+
+// CTRL.RAS_EN off and on between black packets while red traffic runs and
+// datagrams are open. A datagram opened before the switch keeps its context
+// and completes once reassembly is back on.
+void t_ras_toggle(Env& env) {
+  env.reset();
+  env.budget = 4000000;
+  env.set_ras_enable(true);
+  RasTimer timer = program_timer(env, 200, 1000);
+  random_flow(env, 0.9, 0.8, false);
+  install(env, false, 1, make_cfg(env, true, false, false, kDfClear, 1492));
+  Peer p = make_peer(env, 30, false, true);
+  Bytes carry_in = inner(env, 3000);
+  std::vector<Bytes> carry = al::Model::fragment(peer_packet(p, carry_in), 1024);
+  uint64_t frag_off = 0;
+  bool on = true;
+  for (int phase = 0; phase < 8; phase++) {
+    uint64_t now = env.cycle;
+    for (int n = 0; n < 6; n++)
+      env.send_red(inner(env, random_size(env, 20, 4000)), 1, now + uint64_t(n) * 300);
+    for (int n = 0; n < 8; n++) {
+      Bytes b = peer_packet(p, inner(env, random_size(env, 20, 6000)));
+      std::vector<Bytes> frags = al::Model::fragment(b, env.rng.chance(0.5) ? 1024 : 1500);
+      if (env.rng.chance(0.4)) std::reverse(frags.begin(), frags.end());
+      for (const Bytes& f : frags) env.send_black(f);
+      if (!on && frags.size() > 1) frag_off += frags.size();
+    }
+    if (phase == 0) {
+      env.send_black(carry[0]);
+      env.send_black(carry[1]);
+    } else if (phase == 1) {
+      env.send_black(carry[2]);
+      frag_off++;
+    } else if (phase == 2) {
+      env.send_black(carry[2]);
+      env.send_black(carry[3]);
+    }
+    while (!env.black_in.idle()) env.tick();
+    on = !on;
+    env.set_ras_enable(on);
+  }
+  env.set_ras_enable(true);
+  expire(env, timer);
+  uint64_t counted = env.read_counter(al::kRasFragOff);
+  if (counted != frag_off)
+    env.error("RAS_FRAG_OFF %llu, expected %llu", static_cast<unsigned long long>(counted),
+              static_cast<unsigned long long>(frag_off));
+  fill_buffer(env, p);
+  env.finish();
+}
+
+// Second review, case 2: eight jumbo datagrams of one SA wait behind a held
+// red out while small packets of the same SA follow at link rate
+void t_ras_replay_merge(Env& env) {
+  env.reset();
+  env.budget = 3000000;
+  env.set_ras_enable(true);
+  program_timer(env, 200, 1000);
+  Peer p = make_peer(env, 40, true, false);
+  env.red_out.gate.hold_off = true;
+  int frag_count = 0;
+  for (int k = 0; k < 8; k++)
+    for (const Bytes& f : al::Model::fragment(peer_packet(p, inner(env, kJumboInner)), 1500)) {
+      env.send_black(f);
+      frag_count++;
+    }
+  // 100-byte black packets, a 138-byte slot on the wire at 2.5 Gb/s
+  constexpr int kSmall = 300;
+  constexpr int kSmallWire = 100 + 18 + 20;
+  uint64_t t0 = env.cycle + 100;
+  for (int n = 0; n < kSmall; n++)
+    env.send_black(peer_packet(p, inner(env, 46)), t0 + uint64_t(n) * kSmallWire * 256 / 1000);
+  while (env.black_in.packets_done < uint64_t(frag_count)) env.tick();
+  env.run(8000);
+  env.note("red out resumes with %llu small packets accepted",
+           static_cast<unsigned long long>(env.black_in.packets_done) - uint64_t(frag_count));
+  env.red_out.gate.hold_off = false;
+  // Dropped jumbo datagrams leave no trace at the ports while al_dec reads them
+  wait_balanced(env);
+  env.finish();
+  printf("ras_replay_merge: a ready datagram was overtaken by at most %d whole packets, %llu "
+         "packets crossed in all\n",
+         env.overtaken_most, static_cast<unsigned long long>(env.red_crossed));
+  if (env.final_counters[al::kInTxPkts] != uint64_t(8 + kSmall))
+    env.error("IN_TX_PKTS %llu, expected %d",
+              static_cast<unsigned long long>(env.final_counters[al::kInTxPkts]), 8 + kSmall);
+}
+
+// Reset with fragments in flight, then a fragment beat and a CTRL write in the
+// first cycle after it
+void t_ras_reset(Env& env) {
+  env.reset();
+  env.budget = 4000000;
+  for (int round = 0; round < 2; round++) {
+    env.set_ras_enable(true);
+    program_timer(env, 100, 1000);
+    install(env, false, 0, make_cfg(env, true, false, false, kDfClear, 1024));
+    Peer p = make_peer(env, 3, false, false);
+    random_flow(env, 0.9, 0.7, false);
+    if (round == 1) env.red_out.gate.hold_off = true;
+    for (int n = 0; n < 20; n++) {
+      env.send_red(inner(env, env.rng.range(20, 3000)), 0);
+      for (const Bytes& f :
+           al::Model::fragment(peer_packet(p, inner(env, env.rng.range(20, 6000))), 1024))
+        env.send_black(f);
+      if (n % 4 == 3) env.send_black(piece(peer_packet(p, inner(env, 3000)), 0, 1000, true));
+    }
+    if (round == 0)
+      env.run(uint64_t(env.rng.range(3000, 8000)));
+    else
+      while (env.black_in.packets_done < 40) env.tick();
+    env.reset_assert();
+    env.run(uint64_t(env.rng.range(2, 10)));
+
+    env.red_in.gate.flow = Flow();
+    env.black_in.gate.flow = Flow();
+    env.red_out.gate = Gate();
+    Peer fresh;
+    fresh.index = 4;
+    fresh.cfg = make_cfg(env, true, false, false, kDfCopy, 1500, 64, 0);
+    std::vector<Bytes> frags = al::Model::fragment(peer_packet(fresh, inner(env, 2000)), 1024);
+    env.send_black(frags[0]);
+    env.reset_release();
+    // The write waits for the internal reset, and the fragment for the end of
+    // initialization, so the fragment meets reassembly on
+    env.write(reg::kCtrl, 1);
+    env.model.set_ras_enable(true);
+    if (env.read(reg::kCtrl) != 1) env.error("CTRL write in the first cycle after reset was lost");
+    env.wait_init();
+    install(env, true, 4, fresh.cfg);
+    for (size_t i = 1; i < frags.size(); i++) env.send_black(frags[i]);
+    env.wait_sources();
+    env.drain();
+    if (env.red_delivered != 1)
+      env.error("round %d: the datagram after reset was not delivered", round);
+  }
+  RasTimer timer = program_timer(env, 40, 500);
+  Peer p = make_peer(env, 6, true, false);
+  for (int n = 0; n < 10; n++)
+    for (const Bytes& f :
+         al::Model::fragment(peer_packet(p, inner(env, env.rng.range(20, 9198))), 1500))
+      env.send_black(f);
+  expire(env, timer);
+  program_timer(env, 200, 1000);
+  fill_buffer(env, p);
+  env.finish();
+}
+
 }  // namespace
 
 const std::map<std::string, TestFn>& test_table() {
@@ -1141,6 +1730,14 @@ const std::map<std::string, TestFn>& test_table() {
       {"tput_1518", t_tput_1518},
       {"tput_mix", t_tput_mix},
       {"tput_load10", t_tput_load10},
+      {"ras_loopback", t_ras_loopback},
+      {"ras_three_packet", t_ras_three_packet},
+      {"ras_overlap_after_complete", t_ras_overlap_after_complete},
+      {"ras_rules", t_ras_rules},
+      {"ras_64", t_ras_64},
+      {"ras_toggle", t_ras_toggle},
+      {"ras_replay_merge", t_ras_replay_merge},
+      {"ras_reset", t_ras_reset},
   };
   return table;
 }
