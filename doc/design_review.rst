@@ -120,8 +120,10 @@ Second review
        replay window.
      - high
      - A ready datagram is overtaken by at most 128 whole packets, and the
-       borrowed bytes stay in the deficit.
-     - unit/ras:overtake_limit
+       borrowed bytes stay in the deficit. The limit counts for every ready
+       datagram from the moment it became ready, not only for the head of
+       the ready queue.
+     - ras_replay_merge; unit/ras:overtake_limit; unit/ras:overtake_queue
    * - Red in could accept 42 minimum frames while only four descriptors
        existed, so packets and SA indices came apart when black out
        stalled.

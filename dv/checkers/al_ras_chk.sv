@@ -75,7 +75,9 @@ module al_ras_chk (
     input logic [  5:0] frg_op_index,
     input logic         wlk_pin_valid,
     input logic         wlk_idle,
-    input logic         frg_wlk_valid
+    input logic         frg_wlk_valid,
+    input logic         whl_start,
+    input logic         dgm_start
 );
 
   localparam int ExcBeatsMax = 3 + 8;
@@ -164,6 +166,48 @@ module al_ras_chk (
   endproperty
   a_stable_dgm :
   assert property (p_stable_dgm);
+
+  // Overtaking limit. We stamp each datagram with the number of whole packets
+  // started when it joined the ready queue, and datagrams leave in that order.
+  localparam int OvertakeMax = 128;
+  localparam int ReadyMax = 128;
+  int ready_at[ReadyMax];
+  int ready_head;
+  int ready_tail;
+  int whl_started;
+  int ready_count;
+  int head_overtaken;
+
+  always_comb begin
+    ready_count = ready_tail - ready_head;
+    head_overtaken = whl_started - ready_at[ready_head%ReadyMax];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_head  <= 0;
+      ready_tail  <= 0;
+      whl_started <= 0;
+    end else begin
+      if (rdy_push) begin
+        ready_at[ready_tail%ReadyMax] <= whl_started;
+        ready_tail <= ready_tail + 1;
+      end
+      if (dgm_start) ready_head <= ready_head + 1;
+      if (whl_start) whl_started <= whl_started + 1;
+    end
+  end
+
+  a_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_count < ReadyMax);
+  a_dgm_was_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dgm_start |-> ready_count != 0);
+  a_overtake_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      whl_start && ready_count != 0 |-> head_overtaken < OvertakeMax);
+  a_dgm_overtaken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dgm_start && ready_count != 0 |-> head_overtaken <= OvertakeMax);
 
   // Free list, ready queue and release queue never overflow
   a_fl_push :
@@ -417,5 +461,7 @@ bind al_ras al_ras_chk u_ras_chk (
     .frg_op_index(ras_frg_op_index),
     .wlk_pin_valid(ras_wlk_pin_valid),
     .wlk_idle(ras_wlk_idle),
-    .frg_wlk_valid(ras_frg_wlk_valid)
+    .frg_wlk_valid(ras_frg_wlk_valid),
+    .whl_start(ras_whl_tvalid && ras_whl_tready && !u_merge.ras_busy_q),
+    .dgm_start(ras_dgm_tvalid && ras_dgm_tready && !u_merge.ras_busy_q)
 );

@@ -83,6 +83,7 @@ module al_ras (
   localparam PT_W = PAGE_W + 1;
   localparam ROW_W = 14;
   localparam RDY_W = CTX_W + 2 * AL_LEN_W + 8 + 8 + 1;
+  localparam STAMP_W = 8;
 
   // Header parse
   wire [   AL_DATA_W-1:0] ras_prs_tdata;
@@ -482,6 +483,9 @@ module al_ras (
   wire [AL_PKT_USER_W-1:0] ras_dgm_tuser;
   wire                     ras_dgm_tready;
   wire                     ras_dgm_pending;
+  wire                     ras_dgm_head_valid;
+  wire [      STAMP_W-1:0] ras_dgm_head_stamp;
+  wire [      STAMP_W-1:0] ras_whl_started;
 
   al_ras_release u_release (
       .clk               (clk),
@@ -512,32 +516,38 @@ module al_ras (
       .ras_dgm_tvalid    (ras_dgm_tvalid),
       .ras_dgm_tuser     (ras_dgm_tuser),
       .ras_dgm_tready    (ras_dgm_tready),
-      .ras_dgm_pending   (ras_dgm_pending)
+      .ras_dgm_pending   (ras_dgm_pending),
+      .ras_dgm_head_valid(ras_dgm_head_valid),
+      .ras_dgm_head_stamp(ras_dgm_head_stamp),
+      .ras_whl_started   (ras_whl_started)
   );
 
   // Output merger
   al_ras_merge u_merge (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ras_whl_tdata  (ras_whl_tdata),
-      .ras_whl_tkeep  (ras_whl_tkeep),
-      .ras_whl_tlast  (ras_whl_tlast),
-      .ras_whl_tvalid (ras_whl_tvalid),
-      .ras_whl_tuser  (ras_whl_tuser),
-      .ras_whl_tready (ras_whl_tready),
-      .ras_dgm_tdata  (ras_dgm_tdata),
-      .ras_dgm_tkeep  (ras_dgm_tkeep),
-      .ras_dgm_tlast  (ras_dgm_tlast),
-      .ras_dgm_tvalid (ras_dgm_tvalid),
-      .ras_dgm_tuser  (ras_dgm_tuser),
-      .ras_dgm_tready (ras_dgm_tready),
-      .ras_dgm_pending(ras_dgm_pending),
-      .ras_pkt_tdata  (ras_pkt_tdata),
-      .ras_pkt_tkeep  (ras_pkt_tkeep),
-      .ras_pkt_tlast  (ras_pkt_tlast),
-      .ras_pkt_tvalid (ras_pkt_tvalid),
-      .ras_pkt_tuser  (ras_pkt_tuser),
-      .dec_pkt_tready (dec_pkt_tready)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ras_whl_tdata     (ras_whl_tdata),
+      .ras_whl_tkeep     (ras_whl_tkeep),
+      .ras_whl_tlast     (ras_whl_tlast),
+      .ras_whl_tvalid    (ras_whl_tvalid),
+      .ras_whl_tuser     (ras_whl_tuser),
+      .ras_whl_tready    (ras_whl_tready),
+      .ras_dgm_tdata     (ras_dgm_tdata),
+      .ras_dgm_tkeep     (ras_dgm_tkeep),
+      .ras_dgm_tlast     (ras_dgm_tlast),
+      .ras_dgm_tvalid    (ras_dgm_tvalid),
+      .ras_dgm_tuser     (ras_dgm_tuser),
+      .ras_dgm_tready    (ras_dgm_tready),
+      .ras_dgm_pending   (ras_dgm_pending),
+      .ras_dgm_head_valid(ras_dgm_head_valid),
+      .ras_dgm_head_stamp(ras_dgm_head_stamp),
+      .ras_whl_started   (ras_whl_started),
+      .ras_pkt_tdata     (ras_pkt_tdata),
+      .ras_pkt_tkeep     (ras_pkt_tkeep),
+      .ras_pkt_tlast     (ras_pkt_tlast),
+      .ras_pkt_tvalid    (ras_pkt_tvalid),
+      .ras_pkt_tuser     (ras_pkt_tuser),
+      .dec_pkt_tready    (dec_pkt_tready)
   );
 
   // Statistics. Stored fragments that are poisoned, evicted or timed out count

@@ -2,8 +2,10 @@
 // datagram class only at packet boundaries, and when both are waiting it takes
 // the class that is behind in bytes by one signed deficit (whole bytes up,
 // datagram bytes down). An idle class may not bank more than one largest
-// datagram of credit. A pending datagram is overtaken by at most 128 whole
-// packets and then leaves next, with the bytes it borrows kept in the deficit.
+// datagram of credit. Each datagram carries the wrapping count of whole packets
+// started when it became ready, and once the oldest waiting datagram has been
+// overtaken by 128 of them it leaves next, with the bytes it borrows kept in
+// the deficit. The ones behind it can then be at the limit too and follow.
 module al_ras_merge (
     clk,
     rst_n,
@@ -20,6 +22,9 @@ module al_ras_merge (
     ras_dgm_tuser,
     ras_dgm_tready,
     ras_dgm_pending,
+    ras_dgm_head_valid,
+    ras_dgm_head_stamp,
+    ras_whl_started,
     ras_pkt_tdata,
     ras_pkt_tkeep,
     ras_pkt_tlast,
@@ -32,6 +37,8 @@ module al_ras_merge (
   /* verilator lint_off UNUSEDPARAM */
   `include "al_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam STAMP_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -48,6 +55,9 @@ module al_ras_merge (
   input wire [AL_PKT_USER_W-1:0] ras_dgm_tuser;
   output wire ras_dgm_tready;
   input wire ras_dgm_pending;
+  input wire ras_dgm_head_valid;
+  input wire [STAMP_W-1:0] ras_dgm_head_stamp;
+  output wire [STAMP_W-1:0] ras_whl_started;
   output wire [AL_DATA_W-1:0] ras_pkt_tdata;
   output wire [AL_KEEP_W-1:0] ras_pkt_tkeep;
   output wire ras_pkt_tlast;
@@ -59,8 +69,7 @@ module al_ras_merge (
   localparam OUTQ_LEVEL_W = $clog2(OUTQ_DEPTH) + 1;
   localparam OUTQ_W = AL_DATA_W + AL_KEEP_W + 1 + AL_PKT_USER_W;
   localparam DEFICIT_W = 20;
-  localparam OVERTAKE_W = 8;
-  localparam [OVERTAKE_W-1:0] OVERTAKE_MAX = 8'd128;
+  localparam [STAMP_W-1:0] OVERTAKE_MAX = 8'd128;
   localparam BYTES_W = 4;
   localparam [DEFICIT_W-1:0] QUANTUM = AL_MAX_DATAGRAM;
   localparam [DEFICIT_W-1:0] DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
@@ -81,7 +90,8 @@ module al_ras_merge (
   reg                             ras_busy_q;
   reg                             ras_class_q;
   reg signed  [    DEFICIT_W-1:0] ras_deficit_q;
-  reg         [   OVERTAKE_W-1:0] ras_overtake_q;
+  reg         [      STAMP_W-1:0] ras_started_q;
+  wire        [      STAMP_W-1:0] ras_overtaken;
   wire                            ras_forced;
   wire                            ras_idle_other;
   reg signed  [    DEFICIT_W-1:0] ras_deficit_bound;
@@ -99,8 +109,12 @@ module al_ras_merge (
   wire signed [    DEFICIT_W-1:0] ras_beat_bytes;
   wire signed [      DEFICIT_W:0] ras_deficit_next;
 
-  // Class choice at a packet boundary; at the overtaking limit the merger waits for the datagram
-  assign ras_forced = ras_dgm_pending && (ras_overtake_q == OVERTAKE_MAX);
+  // Overtaking limit of the oldest waiting datagram
+  assign ras_whl_started = ras_started_q;
+  assign ras_overtaken = ras_started_q - ras_dgm_head_stamp;
+  assign ras_forced = ras_dgm_head_valid && (ras_overtaken >= OVERTAKE_MAX);
+
+  // Class choice at a packet boundary; at the limit the merger waits for the datagram
   assign ras_pick = (ras_forced || (ras_whl_tvalid && ras_dgm_tvalid)) ?
       ((ras_forced || ras_deficit_q > 0) ? CLASS_DATAGRAM : CLASS_WHOLE) :
       (ras_dgm_tvalid ? CLASS_DATAGRAM : CLASS_WHOLE);
@@ -143,10 +157,10 @@ module al_ras_merge (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_busy_q     <= 1'b0;
-      ras_class_q    <= CLASS_WHOLE;
-      ras_deficit_q  <= {DEFICIT_W{1'b0}};
-      ras_overtake_q <= {OVERTAKE_W{1'b0}};
+      ras_busy_q    <= 1'b0;
+      ras_class_q   <= CLASS_WHOLE;
+      ras_deficit_q <= {DEFICIT_W{1'b0}};
+      ras_started_q <= {STAMP_W{1'b0}};
     end else if (ras_in_fire) begin
       ras_busy_q  <= !ras_in_last;
       ras_class_q <= ras_class;
@@ -156,13 +170,8 @@ module al_ras_merge (
       end else begin
         ras_deficit_q <= ras_deficit_next[DEFICIT_W-1:0];
       end
-      // Whole packets started while a datagram waits
-      if (!ras_busy_q) begin
-        if (ras_class == CLASS_DATAGRAM) begin
-          ras_overtake_q <= {OVERTAKE_W{1'b0}};
-        end else if (ras_dgm_pending) begin
-          ras_overtake_q <= ras_overtake_q + 1'b1;
-        end
+      if (!ras_busy_q && (ras_class == CLASS_WHOLE)) begin
+        ras_started_q <= ras_started_q + 1'b1;
       end
     end
   end

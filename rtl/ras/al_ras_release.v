@@ -33,7 +33,10 @@ module al_ras_release (
     ras_dgm_tvalid,
     ras_dgm_tuser,
     ras_dgm_tready,
-    ras_dgm_pending
+    ras_dgm_pending,
+    ras_dgm_head_valid,
+    ras_dgm_head_stamp,
+    ras_whl_started
 );
 
   // Most shared constants belong to other units
@@ -52,10 +55,12 @@ module al_ras_release (
   localparam ROW_W = 14;
   localparam DROW_W = 11;
   localparam RDY_W = CTX_W + 2 * AL_LEN_W + 8 + 8 + 1;
+  localparam STAMP_W = 8;
+  localparam RDYQ_W = STAMP_W + RDY_W;
   localparam RDYQ_DEPTH = 64;
   localparam OUTQ_DEPTH = 8;
   localparam OUTQ_LEVEL_W = $clog2(OUTQ_DEPTH) + 1;
-  localparam OUTQ_W = AL_DATA_W + AL_KEEP_W + 1 + AL_PKT_USER_W;
+  localparam OUTQ_W = STAMP_W + AL_DATA_W + AL_KEEP_W + 1 + AL_PKT_USER_W;
 
   input wire clk;
   input wire rst_n;
@@ -89,6 +94,9 @@ module al_ras_release (
   output wire [AL_PKT_USER_W-1:0] ras_dgm_tuser;
   input wire ras_dgm_tready;
   output wire ras_dgm_pending;
+  output wire ras_dgm_head_valid;
+  output wire [STAMP_W-1:0] ras_dgm_head_stamp;
+  input wire [STAMP_W-1:0] ras_whl_started;
 
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] R_IDLE = 3'd0;
@@ -111,33 +119,35 @@ module al_ras_release (
   localparam [4:0] PAGE_LAST_ROW = 5'd31;
   localparam [OUTQ_LEVEL_W-1:0] OUTQ_ROOM = OUTQ_DEPTH;
 
-  // Ready queue
-  wire             ras_rdyq_valid;
-  wire             ras_rdyq_pop;
-  wire [RDY_W-1:0] ras_rdyq_data;
+  // Ready queue, each entry stamped with the merger's whole-packet count
+  wire               ras_rdyq_valid;
+  wire               ras_rdyq_pop;
+  wire [  RDY_W-1:0] ras_rdyq_data;
+  wire [STAMP_W-1:0] ras_rdyq_stamp;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             ras_rdyq_in_ready;
-  wire [  CTX_W:0] ras_rdyq_level;
+  wire               ras_rdyq_in_ready;
+  wire [    CTX_W:0] ras_rdyq_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   al_fifo #(
-      .WIDTH(RDY_W),
+      .WIDTH(RDYQ_W),
       .DEPTH(RDYQ_DEPTH)
   ) u_rdyq (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ras_rdy_valid),
       .in_ready (ras_rdyq_in_ready),
-      .in_data  (ras_rdy_data),
+      .in_data  ({ras_whl_started, ras_rdy_data}),
       .out_valid(ras_rdyq_valid),
       .out_ready(ras_rdyq_pop),
-      .out_data (ras_rdyq_data),
+      .out_data ({ras_rdyq_stamp, ras_rdyq_data}),
       .level    (ras_rdyq_level)
   );
 
   reg  [   STATE_W-1:0] ras_state_q;
   reg  [     CTX_W-1:0] ras_ctx_q;
+  reg  [   STAMP_W-1:0] ras_stamp_q;
   reg  [  AL_LEN_W-1:0] ras_ingress_q;
   reg  [           7:0] ras_tos_q;
   reg  [           7:0] ras_ttl_q;
@@ -229,6 +239,7 @@ module al_ras_release (
   wire [AL_PKT_USER_W-1:0] ras_push_user;
   wire [    AL_DATA_W-1:0] ras_hdr0;
   wire [    AL_DATA_W-1:0] ras_hdr1;
+  wire [      STAMP_W-1:0] ras_outq_stamp;
 
   assign ras_hdr0 = {
     16'd0,
@@ -285,24 +296,35 @@ module al_ras_release (
       .rst_n    (rst_n),
       .in_valid (ras_push),
       .in_ready (ras_outq_in_ready),
-      .in_data  ({ras_push_user, ras_push_last, ras_push_keep, ras_push_data}),
+      .in_data  ({ras_stamp_q, ras_push_user, ras_push_last, ras_push_keep, ras_push_data}),
       .out_valid(ras_dgm_tvalid),
       .out_ready(ras_dgm_tready),
-      .out_data ({ras_dgm_tuser, ras_dgm_tlast, ras_dgm_tkeep, ras_dgm_tdata}),
+      .out_data ({ras_outq_stamp, ras_dgm_tuser, ras_dgm_tlast, ras_dgm_tkeep, ras_dgm_tdata}),
       .level    (ras_outq_level)
   );
 
   // State port and key
+  wire ras_rel_current;
+
   assign ras_rel_op_valid = (ras_state_q == R_START) || (ras_state_q == R_END);
   assign ras_rel_op = (ras_state_q == R_START) ? OP_START : OP_END;
   assign ras_rel_op_index = ras_ctx_q;
   assign ras_rel_key_index = ras_ctx_q;
   assign ras_dgm_pending = ras_rdyq_valid || (ras_state_q != R_IDLE) || ras_dgm_tvalid;
 
+  // Stamp of the oldest datagram not yet taken by the merger. In R_END with the
+  // output queue empty the current datagram has already gone, so we offer the
+  // ready queue's head instead to avoid holding whole packets on a stale stamp.
+  assign ras_rel_current = (ras_state_q != R_IDLE) && (ras_state_q != R_END);
+  assign ras_dgm_head_valid = ras_dgm_tvalid || ras_rel_current || ras_rdyq_valid;
+  assign ras_dgm_head_stamp = ras_dgm_tvalid ? ras_outq_stamp :
+      ras_rel_current ? ras_stamp_q : ras_rdyq_stamp;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ras_state_q     <= R_IDLE;
       ras_ctx_q       <= {CTX_W{1'b0}};
+      ras_stamp_q     <= {STAMP_W{1'b0}};
       ras_ingress_q   <= {AL_LEN_W{1'b0}};
       ras_tos_q       <= 8'd0;
       ras_ttl_q       <= 8'd0;
@@ -344,6 +366,7 @@ module al_ras_release (
           ras_beat_q  <= {DROW_W{1'b0}};
           if (ras_rdyq_valid) begin
             ras_ctx_q <= ras_rdyq_data[RDY_W-1-:CTX_W];
+            ras_stamp_q <= ras_rdyq_stamp;
             {ras_ingress_q, ras_tos_q, ras_ttl_q, ras_short_q} <= ras_rdyq_data[AL_LEN_W+8+8+1-1:0];
             ras_total_q <= ras_total;
             ras_slots_q <= ras_end[AL_LEN_W-1:8] + {{(SLOT_W - 1) {1'b0}}, |ras_end[7:0]};

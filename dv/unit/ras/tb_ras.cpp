@@ -1219,6 +1219,71 @@ bool test_overtake(uint32_t seed) {
   return first >= 0 && second > first && between <= 128 && between >= 100;
 }
 
+// Whole packets that left ahead of each datagram after it became ready, in black order. A
+// datagram is ready once the reference has completed it, so only whole packets added after that
+// count against it.
+std::vector<int> overtaken_counts(const Bench& b, const std::vector<int>& ready_after) {
+  std::vector<int> overtaken(ready_after.size(), 0);
+  std::vector<bool> gone(ready_after.size(), false);
+  for (const auto& [kind, id] : b.log()) {
+    if (kind == 'D') {
+      gone[id] = true;
+      continue;
+    }
+    for (size_t d = 0; d < ready_after.size(); d++)
+      if (!gone[d] && ready_after[d] <= id) overtaken[d]++;
+  }
+  return overtaken;
+}
+
+// Eight jumbo datagrams wait behind a held output, then 300 small whole packets follow. Every
+// datagram, not only the one at the head, leaves within 128 whole packets. A second round lets
+// datagrams turn ready one after another among 64-byte packets with a slow reader.
+bool test_overtake_queue(uint32_t seed) {
+  Bench b(seed);
+  b.set_ras_enable(true);
+  b.reset();
+  std::mt19937& rng = b.rng();
+  std::vector<int> ready_after;
+  int wholes = 0;
+  auto add = [&](const Bytes& s) {
+    char kind = b.add(s);
+    if (kind == 'W') wholes++;
+    if (kind == 'D') ready_after.push_back(wholes);
+  };
+
+  const int held = 8;
+  for (int i = 0; i < held; i++)
+    for (const Bytes& f : fragments_at(make_datagram(rng, 9232, uint16_t(0xc00 + i)), 1500))
+      add(f);
+  b.settle(Traffic{1.0, 0.0}, 300);
+  for (int i = 0; i < 300; i++) add(whole(rng, 100));
+  if (!b.run(Traffic{1.0, 1.0}, 2000000)) return false;
+
+  const int mixed = 8;
+  for (int i = 0; i < mixed; i++) {
+    for (const Bytes& f : fragments_at(make_datagram(rng, 9000, uint16_t(0xd00 + i)), 1500)) {
+      add(f);
+      for (int k = 0; k < 25; k++) add(whole(rng, 64));
+    }
+  }
+  if (!b.run(Traffic{1.0, 0.5}, 2000000)) return false;
+
+  std::vector<int> overtaken = overtaken_counts(b, ready_after);
+  if (int(overtaken.size()) != held + mixed) {
+    std::printf("  %zu datagrams completed in the reference, expected %d\n", overtaken.size(),
+                held + mixed);
+    return false;
+  }
+  std::printf("  whole packets ahead of each datagram:");
+  for (int n : overtaken) std::printf(" %d", n);
+  std::printf("\n");
+  int most = *std::max_element(overtaken.begin(), overtaken.end());
+  int held_most = *std::max_element(overtaken.begin(), overtaken.begin() + held);
+  // The held datagrams are far behind in bytes, so the limit must have been reached
+  return most <= 128 && held_most == 128 && all_pages_back(b, 1000);
+}
+
 // Datagrams of mixed sizes, MTUs and header lengths among whole packets, with backpressure
 bool test_mixed(uint32_t seed) {
   Bench b(seed);
@@ -1449,6 +1514,7 @@ int main(int argc, char** argv) {
       {"evict_during_write", test_evict_during_write},
       {"enable_toggle", test_enable_toggle},
       {"overtake_limit", test_overtake},
+      {"overtake_queue", test_overtake_queue},
       {"mixed_backpressure", test_mixed},
       {"completed_hold_pages", test_completed_hold_pages},
       {"open_evicted_when_short", test_open_evicted_when_short},
