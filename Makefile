@@ -30,6 +30,7 @@ test:
 	dv/run_tests.sh $(SEED)
 
 include dv/tb/tb.mk
+include dv/cov/cov.mk
 include model/model.mk
 include dv/model/model.mk
 include dv/sim/sim.mk

@@ -1,0 +1,250 @@
+Coverage
+========
+
+We measure line and branch coverage of the RTL with Verilator's own
+coverage (``--coverage-line --coverage-user``, no toggle coverage). Line
+coverage in Verilator also places a point on every branch of an ``if``, an
+``else`` and a ``?:``, and these points give the branch figures. The target
+is 90% of lines and 90% of branches over the whole RTL after exclusions.
+
+Flow
+----
+
+``make coverage`` runs ``dv/cov/run_cov.sh`` through ``dv/cov/cov.mk`` and
+builds everything in ``build/cov``:
+
+#. The top-level testbench is built from the same sources as
+   ``dv/tb/tb.mk`` (the ``rtl/*.f`` lists, the bound checkers, the testbench
+   and the reference model) with coverage on.
+#. Every test in ``dv/tests/tests.txt`` runs on seed 7, eight at a time,
+   and each writes its own file ``build/cov/dat/top-<test>.dat``.
+#. The unit testbenches of csr, dec, frg, gcm, ras and sad are built from
+   copies of their Makefiles in ``build/cov/unit`` with the coverage options
+   added, and run on seed 7 beside the top-level tests.
+#. ``verilator_coverage`` merges all files into ``build/cov/merged.dat``.
+   ``dv/cov/cov_report.py`` keeps the points in ``rtl/``, sums them over
+   instances and parameter sets, applies ``dv/cov/exclusions.txt`` and
+   prints the table. A line counts as covered when any point that spans it
+   was hit.
+#. The remaining points go to ``build/cov/rtl.dat`` and are annotated into
+   ``build/cov/annotated``, where a missed line starts with ``%000000``.
+   ``build/cov/missed.txt`` lists the missed lines and branches by file and
+   line.
+
+The run fails when a tool, a source or a coverage file is missing, when a
+build or a test fails (a test listed in ``dv/tests/known_failures.txt``
+still has to write its coverage file), when either total is below 90%, or
+when an exclusion matches nothing or matches a point that was hit.
+
+Verilator keeps the counters inside the model, and no testbench writes them.
+The flow therefore binds ``al_cov_dump`` (``dv/cov/al_cov_dump.sv``) into
+the top module of every build. Its final block calls a DPI function that
+writes the counters to the file named by ``+verilator+coverage+file+`` or
+by ``AL_COV_FILE``, and a testbench that builds one model per test gets one
+numbered file per model. The enc unit testbench deletes its models without
+calling ``final()``, so it cannot write coverage and is left out. al_enc is
+measured by the top-level tests alone.
+
+A clean run took under nine minutes on eight shared cores, about five of
+them in the top-level build, and a run with the builds up to date took
+five. The coverage set-up function that Verilator
+generates has over 20,000 calls, so the flow splits functions
+(``--output-split-cfuncs 1000``) to keep gcc from spending many minutes on
+it.
+
+Results
+-------
+
+Measured with ``make coverage`` (``make -f dv/cov/cov.mk coverage``) on
+seed 7, 51 top-level tests and six unit testbenches, after exclusions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 12 20 12 12
+
+   * - Unit
+     - Lines hit
+     - Lines
+     - Branches hit
+     - Branches
+     - Points excluded
+   * - enc
+     - 457 of 457
+     - 100.00%
+     - 161 of 162
+     - 99.38%
+     - 0
+   * - gcm
+     - 318 of 318
+     - 100.00%
+     - 139 of 140
+     - 99.29%
+     - 1
+   * - frg
+     - 152 of 152
+     - 100.00%
+     - 40 of 40
+     - 100.00%
+     - 2
+   * - sad
+     - 388 of 388
+     - 100.00%
+     - 190 of 190
+     - 100.00%
+     - 0
+   * - ras
+     - 778 of 785
+     - 99.11%
+     - 337 of 352
+     - 95.74%
+     - 5
+   * - dec
+     - 372 of 372
+     - 100.00%
+     - 164 of 164
+     - 100.00%
+     - 2
+   * - csr
+     - 308 of 308
+     - 100.00%
+     - 91 of 92
+     - 98.91%
+     - 0
+   * - common
+     - 62 of 62
+     - 100.00%
+     - 29 of 29
+     - 100.00%
+     - 1
+   * - top
+     - none
+     - n/a
+     - none
+     - n/a
+     - 0
+   * - Total
+     - 2835 of 2842
+     - 99.75%
+     - 1151 of 1169
+     - 98.46%
+     - 11
+
+al_top holds only instances and continuous assignments, which carry no
+line or branch points, so the top row is empty. In a run of the
+top-level tests alone, before exclusions, ras reached 87% of its lines and
+the total 96%, because the top-level tests send few outer fragments and
+none that overlap, repeat or run out of room.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/cov/exclusions.txt`` with its reason. A
+pattern names the point by its source text rather than its line number, so
+edits above it do not move it. Points inside an excluded arm go with it.
+There are two classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Class
+     - Reason
+   * - ``default`` arms of state registers (al_dec_check, al_dec_parse,
+       al_frg_emit, al_frg_plan, al_gcm_comb, al_ras_drop, al_ras_frag)
+       and the empty ``default`` of the context operation code in
+       al_ras_ctx
+     - Each register is reset to a named state and only ever loaded with
+       named states (checked against every assignment), and al_ras_frag
+       never drives operation code 3. The arms stay in the RTL as a full
+       case for synthesis.
+   * - Two-entry shift of the prefetch buffer in al_fifo_ram
+     - A read is issued only while the buffered and pending entries, after
+       this cycle's pop, stay below two. A read therefore returns into a
+       buffer that holds at most one entry, and the branch for two is
+       unreachable.
+
+Uncovered areas
+---------------
+
+All remaining misses are stall and rare-event paths. The largest, with the
+test that would reach them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Unit
+     - Missed
+     - Test that would cover it
+   * - ras
+     - Fragment lookup with no free and no evictable context
+       (``F_WAIT`` in al_ras_frag), page pool exhausted
+       (``AL_ST_RAS_NO_ROOM``), a fragment with no payload after its
+       header, and a poison decision while the walker is busy
+     - A ras unit test that opens 64 datagrams and holds them open while
+       more fragments arrive, one that fills the 8 KB page pool with
+       incomplete datagrams, and a zero-length fragment
+   * - ras
+     - Lost grants in the walker (``W_START``, ``W_ROW``, ``W_PUSH``,
+       ``W_END``) and in the allocator, and a full output queue in the
+       release path at its header and flush beats
+     - Timeouts and poisoning of many contexts while fragments stream and
+       black out (through al_dec) is stalled
+   * - ras
+     - Saturation of the whole-packet beat counter in al_ras_whole, and a
+       stalled exception port during the drop snapshot in al_ras_drop
+     - A black packet longer than the counter's range, and a drop while
+       the exception queue is full
+   * - enc
+     - al_sad not ready for an SA fetch (``ST_FETCH`` in al_enc_setup)
+     - A top-level test that keeps al_sad busy with commands while red
+       traffic flows, or the enc unit testbench once it calls ``final()``
+   * - gcm
+     - Output FIFO full at the third tail beat (``ST_TAIL2`` in al_gcm_comb)
+     - Red out stalled while packets with an odd region length finish
+   * - csr
+     - A report beat past ``MAX_BEATS``, which al_csr_exc drops
+     - A csr unit test whose exception source sends a longer report. The
+       units never send one, so this may become an exclusion once that is
+       shown
+
+Cover points
+------------
+
+The bound checkers in ``dv/checkers`` hold no ``cover property`` and no
+covergroup yet, so the report shows 0 cover points. ``cov_report.py``
+lists every user point (cover property and covergroup bin) from the
+coverage data with its count, because ``get_coverage()`` returns 0 in
+Verilator. We recommend these cover properties in the checkers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Checker
+     - Cover property
+   * - ras
+     - Eviction of the oldest open context, each poison reason (overlap,
+       17th fragment, end beyond 9,472 bytes, conflicting last fragment),
+       exact duplicate, timeout, page pool exhausted, 64 contexts open
+   * - sad
+     - Install into the second hash choice, table full, replay window
+       shift by more than its width, ESN high-half carry, sequence limit
+       reached with ESN off and on
+   * - enc
+     - Pre-fragmented packet of two or more pieces, DF drop with an
+       exception, SA fetch stall, descriptor queue full
+   * - gcm
+     - All eight lanes busy, AES-256 and AES-128 jobs in flight together,
+       H update while jobs are queued, odd region tail
+   * - frg
+     - Fragmented packet at each MTU, last fragment of one beat
+   * - dec
+     - Each drop reason at its precedence, dummy packet, commit FIFO
+       nearly full, replay reject at the commit recheck
+   * - csr
+     - Exception queue overflow, statistic high word latched, command
+       while busy
+   * - top
+     - Reset asserted mid-packet in each direction, both directions at
+       line rate at once

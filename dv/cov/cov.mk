@@ -1,0 +1,18 @@
+# Line and branch coverage of the RTL, make coverage
+
+COV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+# Same top-level sources as the testbench build
+ifndef TB_RTL
+include $(COV_ROOT)/dv/tb/tb.mk
+endif
+
+COV_JOBS ?= 8
+COV_MIN ?= 90
+SEED ?= 7
+
+.PHONY: coverage
+
+coverage:
+	@COV_TOP_SOURCES="$(TB_RTL) $(TB_CHECKERS) $(TB_CPP)" SEED=$(SEED) COV_JOBS=$(COV_JOBS) \
+	  COV_MIN=$(COV_MIN) bash $(COV_ROOT)/dv/cov/run_cov.sh
