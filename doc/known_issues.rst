@@ -22,8 +22,9 @@ Features not built yet
      - The 1.5-lane average, the 30% power figure from ``make pnr`` and
        the 24-cycle wake bound are not measured, because power control is
        not built.
-   * - ``make pnr``, ``make coverage``, ``make mutants``
-     - Not written yet.
+   * - ``make pnr``
+     - Not written yet. The layout flow, the gate-level run and the power
+       figure at 10% load come with power control.
 
 Weaknesses
 ----------
