@@ -35,6 +35,7 @@ include model/model.mk
 include dv/model/model.mk
 include dv/sim/sim.mk
 include formal/formal.mk
+include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD) rtl/all.f

@@ -9,6 +9,7 @@ import sys
 
 UNITS = ["enc", "gcm", "frg", "sad", "ras", "dec", "csr"]
 SEED = "alliston-mutants-1"
+COMMIT = "HEAD"
 HEADER = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
 # A name part from this list makes the assigned signal control
@@ -34,7 +35,7 @@ TOKEN = re.compile(r"\s+|\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xzXZ?]+|\d+|[A-Za-z_$][\w
 
 
 def git_show(path):
-    return subprocess.run(["git", "show", "HEAD:" + path], check=True, capture_output=True,
+    return subprocess.run(["git", "show", f"{COMMIT}:{path}"], check=True, capture_output=True,
                           text=True).stdout
 
 
@@ -313,7 +314,10 @@ def main():
     ap.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
     ap.add_argument("--count", type=int, default=30)
     ap.add_argument("--work", default="build/mutants")
+    ap.add_argument("--commit", default="HEAD", help="tree to draw from")
     args = ap.parse_args()
+    global COMMIT
+    COMMIT = args.commit
 
     existing = []
     if os.path.exists(args.table):
@@ -326,7 +330,7 @@ def main():
 
     pool, one_bits = [], {}
     for unit in UNITS:
-        files = subprocess.run(["git", "ls-tree", "--name-only", "HEAD", f"rtl/{unit}/"], check=True,
+        files = subprocess.run(["git", "ls-tree", "--name-only", COMMIT, f"rtl/{unit}/"], check=True,
                                capture_output=True, text=True).stdout.split()
         for path in sorted(f for f in files if f.endswith(".v")):
             one_bits[path] = widths(strip_comments(git_show(path).split("\n")))

@@ -481,6 +481,37 @@ bool test_reset(uint32_t seed) {
   return b.run(Traffic{1.0, 1.0, 0.6}, 3000000);
 }
 
+// True when the end-around carry of a ones'-complement sum carries again
+bool second_carry(uint32_t sum) { return (sum & 0xffff) + (sum >> 16) > 0xffff; }
+
+// Fragment checksums are rebuilt from the original one as in RFC 1624, by
+// taking the old length and flags words out first. We pick packet IDs for
+// which that sum carries twice, which random headers reach about once in
+// 65,536. Frame sums cannot do it, because the new length and flags are small.
+bool test_checksum_carry(uint32_t seed) {
+  Bench b(seed);
+  b.reset();
+  int hits = 0;
+  for (int mtu : {1024, 1492, 1500, 4000}) {
+    for (int frames : {2, 3}) {
+      Packet p = random_packet(b.rng(), frames * ((mtu - kHdrBytes) & ~7) - 12, mtu, false);
+      for (int id = 0; id < 0x10000; id++) {
+        put16(p.header, 4, id);
+        put16(p.header, 10, 0);
+        put16(p.header, 10, checksum(p.header.data(), kHdrBytes));
+        uint32_t sum = (~get16(p.header, 10) & 0xffff) + (~get16(p.header, 2) & 0xffff) +
+                       (~get16(p.header, 6) & 0xffff);
+        if (second_carry(sum)) {
+          b.add(p);
+          hits++;
+        }
+      }
+    }
+  }
+  std::printf("  %d packets whose checksum update carries twice\n", hits);
+  return hits > 0 && b.run(Traffic{}, 400000);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -493,6 +524,7 @@ int main(int argc, char** argv) {
       {"example_1500_at_1492", test_example}, {"random_mix", test_random},
       {"abort_marking", test_abort},          {"backpressure", test_backpressure},
       {"throughput_1492", test_throughput},   {"reset_mid_traffic", test_reset},
+      {"checksum_carry", test_checksum_carry},
   };
   int passed = 0, failed = 0;
   for (const auto& t : tests) {

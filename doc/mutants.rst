@@ -1,0 +1,310 @@
+Mutants
+=======
+
+The mutant flow puts 30 one-line faults into the RTL, one at a time, and
+checks that a test notices each of them. The faults sit on lines that were
+drawn once at random across al_enc, al_gcm, al_frg, al_sad, al_ras, al_dec
+and the CSR block. Half of them are in control logic. They are kept in
+``dv/mutants/mutants.tsv``, which was committed before the first run.
+``make mutants`` runs the whole table.
+
+Drawing the table
+-----------------
+
+``dv/mutants/draw.py`` reads the RTL of the seven units from a commit, not
+from the working tree. The common wrappers and ``al_top`` are left out. A
+candidate line is an assignment, a continuation line of one, or the condition
+of an ``if`` or ``case``. Declarations, port lists, instances, comments,
+``begin``/``end`` and the reset branch of a register are skipped, because the
+reset values of data registers are don't-cares and would only add equivalent
+mutants.
+
+Each line is called control or data. Conditions are control, and so is an
+assignment to a one-bit signal or to a name with a part such as ``state``,
+``valid``, ``ready``, ``last``, ``cnt``, ``ptr``, ``en``, ``push``, ``pop`` or
+``slot``. Everything else is data. Each class gets 15 rows, shared among the
+units in proportion to their candidate lines (largest remainder).
+
+All candidates, sorted by file and line, are shuffled once with
+``shuf --random-source``. The random source is 1 MiB of SHA-256 counter
+output from a phrase fixed in the script, so the draw can be repeated with
+the same tools. The script walks the shuffled list and takes a line if its
+unit and class still have room and one of the operators below applies. The
+first operator in the list that applies is used, at its first place in the
+expression. Operators inside index brackets and ``+``/``-`` between two
+constants are skipped, so a fault does not change a width.
+
+#. ``==`` to ``!=``
+#. ``!=`` to ``==``
+#. ``&&`` to ``||``
+#. ``||`` to ``&&``
+#. ``<`` to ``<=``
+#. ``<=`` to ``<`` (comparisons only)
+#. ``>`` to ``>=``
+#. ``>=`` to ``>``
+#. binary ``+`` to ``-``
+#. binary ``-`` to ``+``
+#. ``1'b1`` to ``1'b0`` or back
+#. ``~x`` to ``x``
+#. ``!x`` to ``x`` for a one-bit ``x``
+#. the right-hand term of a binary ``&`` or ``|`` dropped
+
+The table was drawn from commit 5544299 and can be drawn again with
+``dv/mutants/draw.py --commit 5544299 --table <file>``. Once the table
+exists, the script only adds rows (``--add N``), from a different phrase.
+A row may leave the table only if it does not build or its line is gone.
+
+Running it
+----------
+
+``dv/mutants/run.sh`` takes each row, exports the committed tree with
+``git archive HEAD`` into ``build/mutants/<id>``, applies the fault by exact
+text and builds and runs the row's test with ``SEED=7``. The drawn line
+number is tried first. If other work has moved the line, the text is
+accepted where it is unique in the file, and otherwise the row is reported
+as "line gone". Rows run eight at a time, al_ras first because its build
+takes longest. A build is limited to 600 s and a run to 300 s of wall-clock
+time.
+
+A row is killed when its test fails, whether by a testbench check, a bound
+assertion or the testbench's cycle watchdog. The runner stops a test at its
+first ``FAIL`` line or assertion message, because the remaining cases cannot
+change the verdict. A build error or a wall-clock time-out is not a kill.
+
+``run.sh`` prints one line per row and a totals line, and it exits non-zero
+when a survivor has no waiver, when more than two survivors are waived, or
+when a row that did not build, timed out or lost its line is not explained
+in ``dv/mutants/waivers.txt``. A waived survivor with an eqy config in
+``dv/mutants/eqy/`` only counts as waived while ``dv/mutants/prove.sh``
+proves it equivalent. ``MUTANT_OVERLAY`` lays working-tree files over each
+export, which is how a new test can be tried on its survivor before it is
+committed.
+
+Results
+-------
+
+The run on 8 cores gave 29 killed and 1 survived, the survivor waived as
+equivalent. It took 470 s, eqy included, on a machine shared with other
+builds (load average about 30).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 22 8 20 38
+
+   * - Row
+     - Unit
+     - Line
+     - Class
+     - Fault
+     - Killed by
+   * - m01
+     - enc
+     - al_enc_emit.v:152
+     - control
+     - ``==`` to ``!=``
+     - unit enc, case random
+   * - m02
+     - enc
+     - al_enc_ingress.v:164
+     - control
+     - ``!x`` to ``x``
+     - unit enc, assertion a_slots
+   * - m03
+     - enc
+     - al_enc_ingress.v:276
+     - data
+     - ``1'b0`` to ``1'b1``
+     - unit enc, case random
+   * - m04
+     - enc
+     - al_enc_read.v:181
+     - data
+     - ``+`` to ``-``
+     - unit enc, assertion a_tail_place
+   * - m05
+     - enc
+     - al_enc_setup.v:454
+     - control
+     - ``1'b0`` to ``1'b1``
+     - unit enc, case directed
+   * - m06
+     - enc
+     - al_enc_setup.v:522
+     - data
+     - ``+`` to ``-``
+     - unit enc, assertion a_hdr_esp
+   * - m07
+     - gcm
+     - al_gcm_comb.v:170
+     - data
+     - ``+`` to ``-``
+     - unit gcm, case directed
+   * - m08
+     - gcm
+     - al_gcm_comb.v:268
+     - data
+     - ``1'b0`` to ``1'b1``
+     - unit gcm, case directed
+   * - m09
+     - gcm
+     - al_gcm_comb.v:271
+     - data
+     - ``1'b0`` to ``1'b1``
+     - unit gcm, case directed
+   * - m10
+     - gcm
+     - al_gcm_dispatch.v:115
+     - control
+     - AND term dropped
+     - unit gcm, checker (H result without a request)
+   * - m11
+     - gcm
+     - al_gcm_ksq.v:68
+     - data
+     - ``==`` to ``!=``
+     - unit gcm, assertion a_iksq_head_filled
+   * - m12
+     - frg
+     - al_frg_emit.v:118
+     - control
+     - ``&&`` to ``||``
+     - unit frg, assertion a_frame_total
+   * - m13
+     - frg
+     - al_frg_plan.v:79
+     - data
+     - ``+`` to ``-``
+     - unit frg, case checksum_carry
+   * - m14
+     - sad
+     - al_sad_cmd.v:445
+     - control
+     - ``==`` to ``!=``
+     - unit sad, assertion a_out_exclusive
+   * - m15
+     - sad
+     - al_sad_replay.v:226
+     - data
+     - ``~x`` to ``x``
+     - unit sad, assertion a_commit_window
+   * - m16
+     - sad
+     - al_sad_replay.v:304
+     - data
+     - ``-`` to ``+``
+     - unit sad, case replay
+   * - m17
+     - sad
+     - al_sad_replay.v:320
+     - control
+     - ``&&`` to ``||``
+     - unit sad, case replay
+   * - m18
+     - ras
+     - al_ras_ctx.v:315
+     - data
+     - ``1'b0`` to ``1'b1``
+     - unit ras, case random_mix
+   * - m19
+     - ras
+     - al_ras_merge.v:115
+     - control
+     - ``==`` to ``!=``
+     - unit ras, case reset_and_init (cycle watchdog)
+   * - m20
+     - ras
+     - al_ras_parse.v:248
+     - control
+     - ``||`` to ``&&``
+     - unit ras, case directed_checks
+   * - m21
+     - ras
+     - al_ras_release.v:219
+     - control
+     - ``&&`` to ``||``
+     - unit ras, case reset_and_init
+   * - m22
+     - ras
+     - al_ras_release.v:336
+     - data
+     - ``+`` to ``-``
+     - unit ras, assertion a_push_by_owner
+   * - m23
+     - ras
+     - al_ras_release.v:368
+     - control
+     - ``+`` to ``-``
+     - unit ras, assertion a_rel_slot_held
+   * - m24
+     - ras
+     - al_ras_walk.v:207
+     - control
+     - ``+`` to ``-``
+     - unit ras, case fragment_rules
+   * - m25
+     - dec
+     - al_dec_check.v:228
+     - data
+     - ``1'b0`` to ``1'b1``
+     - unit dec, case basic
+   * - m26
+     - dec
+     - al_dec_feed.v:180
+     - control
+     - ``&&`` to ``||``
+     - unit dec, case basic
+   * - m27
+     - dec
+     - al_dec_feed.v:261
+     - data
+     - ``1'b0`` to ``1'b1``
+     - survives, waived as equivalent
+   * - m28
+     - dec
+     - al_dec_parse.v:259
+     - control
+     - ``!=`` to ``==``
+     - unit dec, case basic
+   * - m29
+     - csr
+     - al_csr_apb.v:211
+     - control
+     - ``1'b0`` to ``1'b1``
+     - unit csr, case registers
+   * - m30
+     - csr
+     - al_csr_stats.v:208
+     - data
+     - OR term dropped
+     - unit csr, case stats_random
+
+Line numbers are those of commit 5544299. The runner finds m19 and m21 to
+m23 a few lines further down in later commits.
+
+The first run left two survivors. m13 drops the second end-around carry of
+the fragment checksum in al_frg. Random headers reach that carry about once
+in 65,536, so we added the unit case ``checksum_carry``. It picks packet IDs
+whose RFC 1624 checksum update carries twice and checks every frame against
+the testbench's own reference fragmentation. m27 is the waiver below.
+
+Waivers
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Row
+     - Reason
+   * - m27
+     - The flush beat of an odd-IHL packet carries its last four ESP bytes in
+       the lower half with ``tkeep`` 0x0F. The fault fills the upper half
+       with ones instead of zeros. Bytes under a low ``tkeep`` carry no data
+       on an internal stream, and al_gcm frames the packet from the job
+       length. ``dv/mutants/eqy/m27.eqy`` compares al_dec_feed before and
+       after the fault through a wrapper that zeroes the ESP bytes under a
+       low ``tkeep``, and ``tkeep`` while ``tvalid`` is low. The ESP data
+       and keep registers are unmatched and start from the same value in
+       both designs, and eqy proves every output equal (sat, then sby
+       k-induction of depth 4). A fault that changes a kept byte fails the
+       same proof.
