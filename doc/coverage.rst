@@ -20,12 +20,16 @@ builds everything in ``build/cov``:
    and each writes its own file ``build/cov/dat/top-<test>.dat``.
 #. The unit testbenches of csr, dec, frg, gcm, ras and sad are built from
    copies of their Makefiles in ``build/cov/unit`` with the coverage options
-   added, and run on seed 7 beside the top-level tests.
+   added, and run on seed 7 beside the top-level tests. The sad and ras
+   builds also bind ``dv/cov/al_sad_cov.sv`` and ``dv/cov/al_ras_cov.sv``,
+   which hold some cover points of the plan (see below). The unit Makefiles
+   do not know about these files, so the flow clears a unit's build whenever
+   its bind file or cover file changes.
 #. ``verilator_coverage`` merges all files into ``build/cov/merged.dat``.
    ``dv/cov/cov_report.py`` keeps the points in ``rtl/``, sums them over
    instances and parameter sets, applies ``dv/cov/exclusions.txt`` and
-   prints the table. A line counts as covered when any point that spans it
-   was hit.
+   prints the table and the cover points. A line counts as covered when any
+   point that spans it was hit.
 #. The remaining points go to ``build/cov/rtl.dat`` and are annotated into
    ``build/cov/annotated``, where a missed line starts with ``%000000``.
    ``build/cov/missed.txt`` lists the missed lines and branches by file and
@@ -33,8 +37,10 @@ builds everything in ``build/cov``:
 
 The run fails when a tool, a source or a coverage file is missing, when a
 build or a test fails (a test listed in ``dv/tests/known_failures.txt``
-still has to write its coverage file), when either total is below 90%, or
-when an exclusion matches nothing or matches a point that was hit.
+still has to write its coverage file), when either total is below 90%, when
+an exclusion matches nothing or matches a point that was hit, or when a
+cover point of the plan is missing, never hit or listed wrongly (see
+below).
 
 Verilator keeps the counters inside the model, and no testbench writes them.
 The flow therefore binds ``al_cov_dump`` (``dv/cov/al_cov_dump.sv``) into
@@ -56,7 +62,7 @@ Results
 -------
 
 Measured with ``make coverage`` (``make -f dv/cov/cov.mk coverage``) on
-seed 7, 51 top-level tests and six unit testbenches, after exclusions.
+seed 7, 59 top-level tests and six unit testbenches, after exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -93,10 +99,10 @@ seed 7, 51 top-level tests and six unit testbenches, after exclusions.
      - 100.00%
      - 0
    * - ras
-     - 778 of 785
-     - 99.11%
-     - 337 of 352
-     - 95.74%
+     - 744 of 751
+     - 99.07%
+     - 302 of 314
+     - 96.18%
      - 5
    * - dec
      - 372 of 372
@@ -123,10 +129,10 @@ seed 7, 51 top-level tests and six unit testbenches, after exclusions.
      - n/a
      - 0
    * - Total
-     - 2835 of 2842
+     - 2801 of 2808
      - 99.75%
-     - 1151 of 1169
-     - 98.46%
+     - 1116 of 1131
+     - 98.67%
      - 11
 
 al_top holds only instances and continuous assignments, which carry no
@@ -211,11 +217,235 @@ test that would reach them:
 Cover points
 ------------
 
-The bound checkers in ``dv/checkers`` hold no ``cover property`` and no
-covergroup yet, so the report shows 0 cover points. ``cov_report.py``
-lists every user point (cover property and covergroup bin) from the
-coverage data with its count, because ``get_coverage()`` returns 0 in
-Verilator. We recommend these cover properties in the checkers:
+The test plan's cover points are ``cover property`` statements at the end of
+``dv/checkers/al_top_chk.sv``. They look at al_top's ports and at the wires
+between its units, and Verilator counts each one in every cycle in which it
+holds (``--coverage-user``). ``dv/cov/cover_points.txt`` lists them by name.
+The run fails when a listed point is not in the coverage data, when a point
+that must be hit was never hit, when an excluded point was hit, and when a
+known gap is still at zero or has been hit, so the list is kept up to date.
+
+A drop reason counts when the drop channel or the note channel of its unit
+names its counter, because both increment it.
+
+The unit testbenches of al_sad and al_ras reach command statuses and
+reassembly drops that no top-level test sends, so the same points are also
+bound to the ports of those two units (``dv/cov/al_sad_cov.sv`` and
+``dv/cov/al_ras_cov.sv``) under the same names. The report adds up the hits
+of every point of one name. The table gives both counts, from one run of
+``make coverage`` on seed 7.
+
+The loss of an exception report happens inside al_pwr_csr, and no wire of
+al_top shows it. We therefore cover the host reading a nonzero EXC_LOST
+counter, which the testbench does at the end of every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 14 14
+
+   * - Name
+     - Stands for
+     - Top-level hits
+     - Unit hits
+   * - ``c_drop_out_malformed``
+     - OUT_MALFORMED counted
+     - 14
+     - n/a
+   * - ``c_drop_out_oversize``
+     - OUT_OVERSIZE counted
+     - hit by ``red_oversize``
+     - n/a
+   * - ``c_drop_out_sa_invalid``
+     - OUT_SA_INVALID counted
+     - 49
+     - n/a
+   * - ``c_drop_out_sa_expired``
+     - OUT_SA_EXPIRED counted
+     - 7
+     - n/a
+   * - ``c_drop_out_df``
+     - OUT_DF counted
+     - 62
+     - n/a
+   * - ``c_drop_out_length``
+     - OUT_LENGTH counted
+     - 24
+     - n/a
+   * - ``c_drop_ras_malformed``
+     - RAS_MALFORMED counted
+     - 21
+     - 223
+   * - ``c_drop_ras_not_esp``
+     - RAS_NOT_ESP counted
+     - 124
+     - 112
+   * - ``c_drop_ras_frag_off``
+     - RAS_FRAG_OFF counted
+     - 470
+     - 69
+   * - ``c_drop_ras_duplicate``
+     - RAS_DUPLICATE counted
+     - 2
+     - 2
+   * - ``c_drop_ras_overlap``
+     - RAS_OVERLAP counted
+     - 1
+     - 1
+   * - ``c_drop_ras_too_many``
+     - RAS_TOO_MANY counted
+     - 1
+     - 1
+   * - ``c_drop_ras_too_large``
+     - RAS_TOO_LARGE counted
+     - 2
+     - 2
+   * - ``c_drop_ras_end``
+     - RAS_END counted
+     - 6
+     - 8
+   * - ``c_drop_ras_evicted``
+     - RAS_EVICTED counted
+     - 0
+     - 372
+   * - ``c_drop_ras_timeout``
+     - RAS_TIMEOUT counted
+     - 15
+     - 137
+   * - ``c_drop_ras_no_room``
+     - RAS_NO_ROOM counted
+     - 0 (excluded)
+     - 0 (excluded)
+   * - ``c_drop_ras_poisoned``
+     - RAS_POISONED counted
+     - 35
+     - 34
+   * - ``c_drop_dec_short``
+     - DEC_SHORT counted
+     - 39
+     - n/a
+   * - ``c_drop_dec_length``
+     - DEC_LENGTH counted
+     - 4
+     - n/a
+   * - ``c_drop_dec_no_sa``
+     - DEC_NO_SA counted
+     - 22
+     - n/a
+   * - ``c_drop_dec_replay``
+     - DEC_REPLAY counted
+     - 34
+     - n/a
+   * - ``c_drop_dec_icv``
+     - DEC_ICV counted
+     - 94
+     - n/a
+   * - ``c_drop_dec_pad``
+     - DEC_PAD counted
+     - 12
+     - n/a
+   * - ``c_drop_dec_next_header``
+     - DEC_NEXT_HEADER counted
+     - 14
+     - n/a
+   * - ``c_drop_dec_dummy``
+     - DEC_DUMMY counted
+     - 8
+     - n/a
+   * - ``c_drop_dec_inner``
+     - DEC_INNER counted
+     - 15
+     - n/a
+   * - ``c_drop_dec_stale``
+     - DEC_STALE counted
+     - 40
+     - n/a
+   * - ``c_drop_dec_replay_commit``
+     - DEC_REPLAY_COMMIT counted
+     - 116
+     - n/a
+   * - ``c_cmd_ok``
+     - SA command answered OK
+     - 341
+     - 1665
+   * - ``c_cmd_busy``
+     - SA command answered BUSY (during initialization)
+     - 0
+     - 13
+   * - ``c_cmd_dup_spi``
+     - SA command answered DUP_SPI
+     - 1
+     - 148
+   * - ``c_cmd_table_full``
+     - SA command answered TABLE_FULL
+     - 0
+     - 3
+   * - ``c_cmd_not_valid``
+     - SA command answered NOT_VALID
+     - 4
+     - 179
+   * - ``c_cmd_bad_arg``
+     - SA command answered BAD_ARG
+     - 4
+     - 272
+   * - ``c_commit_stale_install``
+     - Commit answered STALE for an SA whose last inbound command was a successful install, so an install landed between the packet's lookup and its commit
+     - 40
+     - n/a
+   * - ``c_commit_replay``
+     - Commit answered REPLAY
+     - 116
+     - n/a
+   * - ``c_fetch_expired``
+     - Outbound fetch answered EXPIRED
+     - 7
+     - n/a
+   * - ``c_fetch_reserve_many``
+     - Outbound fetch answered OK with a count above 1 (pre-fragmentation)
+     - 93
+     - n/a
+   * - ``c_fetch_reserve_max``
+     - Outbound fetch answered OK with a count of 10, the most pieces
+     - 1
+     - n/a
+   * - ``c_black_abort``
+     - Black frame leaves with ``m_black_tuser`` on its ``tlast`` beat
+     - 43
+     - n/a
+   * - ``c_lanes_all_busy``
+     - All eight bits of ``gcm_lane_busy`` high in one cycle
+     - 2,083,109
+     - n/a
+   * - ``c_jobs_both_dirs``
+     - ``enc_job_valid`` and ``dec_job_valid`` high together, so outbound and inbound jobs wait for the pool at once
+     - 92
+     - n/a
+   * - ``c_exc_lost``
+     - The host reads a nonzero low word of the EXC_LOST counter
+     - 1
+     - n/a
+
+Excluded point
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Point
+     - State
+     - Reason
+   * - ``c_drop_ras_no_room``
+     - excluded
+     - With 512 pages and at most 37 pages a datagram, a fragment that is
+       short of pages either evicts an open datagram or waits for completed
+       ones to leave, so the no-room drop is never taken (see
+       :doc:`known_issues`). The ras unit test ``no_room_own_only`` runs the
+       nearest reachable case and does not hit it either.
+
+Further cover properties
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Beyond the plan, we recommend these cover properties in the unit checkers:
 
 .. list-table::
    :header-rows: 1
@@ -226,25 +456,23 @@ Verilator. We recommend these cover properties in the checkers:
    * - ras
      - Eviction of the oldest open context, each poison reason (overlap,
        17th fragment, end beyond 9,472 bytes, conflicting last fragment),
-       exact duplicate, timeout, page pool exhausted, 64 contexts open
+       exact duplicate, timeout, 64 contexts open
    * - sad
-     - Install into the second hash choice, table full, replay window
-       shift by more than its width, ESN high-half carry, sequence limit
-       reached with ESN off and on
+     - Install into the second hash choice, replay window shift by more
+       than its width, ESN high-half carry, sequence limit reached with ESN
+       off and on
    * - enc
-     - Pre-fragmented packet of two or more pieces, DF drop with an
-       exception, SA fetch stall, descriptor queue full
+     - DF drop with an exception, SA fetch stall, descriptor queue full
    * - gcm
-     - All eight lanes busy, AES-256 and AES-128 jobs in flight together,
-       H update while jobs are queued, odd region tail
+     - AES-256 and AES-128 jobs in flight together, H update while jobs are
+       queued, odd region tail
    * - frg
      - Fragmented packet at each MTU, last fragment of one beat
    * - dec
-     - Each drop reason at its precedence, dummy packet, commit FIFO
-       nearly full, replay reject at the commit recheck
+     - Each drop reason at its precedence, commit FIFO nearly full
    * - csr
-     - Exception queue overflow, statistic high word latched, command
-       while busy
+     - Exception queue overflow inside al_csr_exc, statistic high word
+       latched, command while busy
    * - top
      - Reset asserted mid-packet in each direction, both directions at
        line rate at once

@@ -42,7 +42,33 @@ module al_top_chk (
     prdata,
     pready,
     pslverr,
-    irq
+    irq,
+    enc_stat_drop_valid,
+    enc_stat_drop_id,
+    enc_stat_note_valid,
+    enc_stat_note_id,
+    ras_stat_drop_valid,
+    ras_stat_drop_id,
+    ras_stat_note_valid,
+    ras_stat_note_id,
+    dec_stat_drop_valid,
+    dec_stat_drop_id,
+    csr_cmd_valid,
+    csr_cmd_op,
+    csr_cmd_dir,
+    csr_cmd_index,
+    sad_cmd_done,
+    sad_cmd_status,
+    sad_orsp_valid,
+    sad_orsp_status,
+    sad_orsp_count,
+    dec_cmt_valid,
+    dec_cmt_index,
+    sad_cmt_ready,
+    sad_crsp_valid,
+    sad_crsp_status,
+    enc_job_valid,
+    dec_job_valid
 );
 
   // The shared constants are included whole, so most go unused here
@@ -94,6 +120,32 @@ module al_top_chk (
   input wire pready;
   input wire pslverr;
   input wire irq;
+  input wire enc_stat_drop_valid;
+  input wire [AL_STAT_ID_W-1:0] enc_stat_drop_id;
+  input wire enc_stat_note_valid;
+  input wire [AL_STAT_ID_W-1:0] enc_stat_note_id;
+  input wire ras_stat_drop_valid;
+  input wire [AL_STAT_ID_W-1:0] ras_stat_drop_id;
+  input wire ras_stat_note_valid;
+  input wire [AL_STAT_ID_W-1:0] ras_stat_note_id;
+  input wire dec_stat_drop_valid;
+  input wire [AL_STAT_ID_W-1:0] dec_stat_drop_id;
+  input wire csr_cmd_valid;
+  input wire [AL_CMD_OP_W-1:0] csr_cmd_op;
+  input wire csr_cmd_dir;
+  input wire [AL_SA_W-1:0] csr_cmd_index;
+  input wire sad_cmd_done;
+  input wire [AL_CMDST_W-1:0] sad_cmd_status;
+  input wire sad_orsp_valid;
+  input wire [AL_OFST_W-1:0] sad_orsp_status;
+  input wire [AL_RESERVE_W-1:0] sad_orsp_count;
+  input wire dec_cmt_valid;
+  input wire [AL_SA_W-1:0] dec_cmt_index;
+  input wire sad_cmt_ready;
+  input wire sad_crsp_valid;
+  input wire [AL_CMTST_W-1:0] sad_crsp_status;
+  input wire enc_job_valid;
+  input wire dec_job_valid;
 
   localparam BEAT_CNT_W = 12;
   localparam integer FRAME_BEATS = (AL_MAX_FRAME + AL_BEAT_BYTES - 1) / AL_BEAT_BYTES;
@@ -347,6 +399,179 @@ module al_top_chk (
     return lane_hist_q[lanes];
   endfunction
 
+
+  // Cover points of the test plan
+
+  // A drop reason counts when either channel of its unit names it
+  function automatic enc_counts(input [AL_STAT_ID_W-1:0] id);
+    enc_counts = (enc_stat_drop_valid && enc_stat_drop_id == id) ||
+        (enc_stat_note_valid && enc_stat_note_id == id);
+  endfunction
+
+  function automatic ras_counts(input [AL_STAT_ID_W-1:0] id);
+    ras_counts = (ras_stat_drop_valid && ras_stat_drop_id == id) ||
+        (ras_stat_note_valid && ras_stat_note_id == id);
+  endfunction
+
+  function automatic dec_counts(input [AL_STAT_ID_W-1:0] id);
+    dec_counts = dec_stat_drop_valid && dec_stat_drop_id == id;
+  endfunction
+
+  // Outbound drops
+  c_drop_out_malformed :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_counts(AL_ST_OUT_MALFORMED));
+  c_drop_out_oversize :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_counts(AL_ST_OUT_OVERSIZE));
+  c_drop_out_sa_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_counts(AL_ST_OUT_SA_INVALID));
+  c_drop_out_sa_expired :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_counts(AL_ST_OUT_SA_EXPIRED));
+  c_drop_out_df :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_counts(AL_ST_OUT_DF));
+  c_drop_out_length :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_counts(AL_ST_OUT_LENGTH));
+
+  // Outer checks and reassembly drops
+  c_drop_ras_malformed :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_MALFORMED));
+  c_drop_ras_not_esp :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_NOT_ESP));
+  c_drop_ras_frag_off :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_FRAG_OFF));
+  c_drop_ras_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_DUPLICATE));
+  c_drop_ras_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_OVERLAP));
+  c_drop_ras_too_many :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_TOO_MANY));
+  c_drop_ras_too_large :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_TOO_LARGE));
+  c_drop_ras_end :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_END));
+  c_drop_ras_evicted :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_EVICTED));
+  c_drop_ras_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_TIMEOUT));
+  c_drop_ras_no_room :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_NO_ROOM));
+  c_drop_ras_poisoned :
+  cover property (@(posedge clk) disable iff (!rst_n) ras_counts(AL_ST_RAS_POISONED));
+
+  // ESP check drops
+  c_drop_dec_short :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_SHORT));
+  c_drop_dec_length :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_LENGTH));
+  c_drop_dec_no_sa :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_NO_SA));
+  c_drop_dec_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_REPLAY));
+  c_drop_dec_icv :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_ICV));
+  c_drop_dec_pad :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_PAD));
+  c_drop_dec_next_header :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_NEXT_HEADER));
+  c_drop_dec_dummy :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_DUMMY));
+  c_drop_dec_inner :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_INNER));
+  c_drop_dec_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_STALE));
+  c_drop_dec_replay_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_counts(AL_ST_DEC_REPLAY_COMMIT));
+
+  // SA command status codes
+  wire cmd_done_ok = sad_cmd_done && sad_cmd_status == AL_CMDST_OK;
+
+  c_cmd_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_done_ok);
+  c_cmd_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_cmd_done &&
+      sad_cmd_status == AL_CMDST_BUSY);
+  c_cmd_dup_spi :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_cmd_done &&
+      sad_cmd_status == AL_CMDST_DUP_SPI);
+  c_cmd_table_full :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_cmd_done &&
+      sad_cmd_status == AL_CMDST_TABLE_FULL);
+  c_cmd_not_valid :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_cmd_done &&
+      sad_cmd_status == AL_CMDST_NOT_VALID);
+  c_cmd_bad_arg :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_cmd_done &&
+      sad_cmd_status == AL_CMDST_BAD_ARG);
+
+  // Inbound SAs whose last successful command was an install
+  reg [AL_CMD_OP_W-1:0] cmd_op_q;
+  reg cmd_dir_q;
+  reg [AL_SA_W-1:0] cmd_index_q;
+  reg [AL_SA_W-1:0] cmt_index_q;
+  reg [AL_NUM_SA-1:0] in_installed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_op_q <= AL_CMD_NONE;
+      cmd_dir_q <= AL_DIR_OUT;
+      cmd_index_q <= {AL_SA_W{1'b0}};
+      cmt_index_q <= {AL_SA_W{1'b0}};
+      in_installed_q <= {AL_NUM_SA{1'b0}};
+    end else begin
+      if (csr_cmd_valid) begin
+        cmd_op_q <= csr_cmd_op;
+        cmd_dir_q <= csr_cmd_dir;
+        cmd_index_q <= csr_cmd_index;
+      end
+      if (dec_cmt_valid && sad_cmt_ready) begin
+        cmt_index_q <= dec_cmt_index;
+      end
+      if (cmd_done_ok && cmd_dir_q == AL_DIR_IN) begin
+        if (cmd_op_q == AL_CMD_INSTALL) begin
+          in_installed_q[cmd_index_q] <= 1'b1;
+        end else if (cmd_op_q == AL_CMD_DELETE) begin
+          in_installed_q[cmd_index_q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Commit and fetch answers. A STALE commit against an SA that is valid
+  // again means an install landed between the packet's lookup and commit.
+  c_commit_stale_install :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_crsp_valid &&
+      sad_crsp_status == AL_CMTST_STALE && in_installed_q[cmt_index_q]);
+  c_commit_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_crsp_valid &&
+      sad_crsp_status == AL_CMTST_REPLAY);
+  c_fetch_expired :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_orsp_valid &&
+      sad_orsp_status == AL_OFST_EXPIRED);
+  c_fetch_reserve_many :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_orsp_valid &&
+      sad_orsp_status == AL_OFST_OK && sad_orsp_count > 1);
+  c_fetch_reserve_max :
+  cover property (@(posedge clk) disable iff (!rst_n) sad_orsp_valid &&
+      sad_orsp_status == AL_OFST_OK && sad_orsp_count == AL_MAX_PIECES);
+
+  // Black frame aborted
+  c_black_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) m_black_fire && m_black_tlast &&
+      m_black_tuser);
+
+  // Crypto pool load
+  c_lanes_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &lane_busy);
+  c_jobs_both_dirs :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_job_valid && dec_job_valid);
+
+  // Exception report lost. The loss itself stays inside al_pwr_csr, so we
+  // cover the host reading a nonzero EXC_LOST counter.
+  localparam [AL_APB_ADDR_W-1:0] REG_EXC_LOST_LO = AL_REG_STATS_BASE + 8 * AL_ST_EXC_LOST;
+
+  c_exc_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_access && !pwrite &&
+      apb_word == REG_EXC_LOST_LO && prdata != {AL_APB_DATA_W{1'b0}});
+
 endmodule
 
 bind al_top al_top_chk u_al_top_chk (
@@ -392,5 +617,31 @@ bind al_top al_top_chk u_al_top_chk (
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
-    .irq(irq)
+    .irq(irq),
+    .enc_stat_drop_valid(enc_stat_drop_valid),
+    .enc_stat_drop_id(enc_stat_drop_id),
+    .enc_stat_note_valid(enc_stat_note_valid),
+    .enc_stat_note_id(enc_stat_note_id),
+    .ras_stat_drop_valid(ras_stat_drop_valid),
+    .ras_stat_drop_id(ras_stat_drop_id),
+    .ras_stat_note_valid(ras_stat_note_valid),
+    .ras_stat_note_id(ras_stat_note_id),
+    .dec_stat_drop_valid(dec_stat_drop_valid),
+    .dec_stat_drop_id(dec_stat_drop_id),
+    .csr_cmd_valid(csr_cmd_valid),
+    .csr_cmd_op(csr_cmd_op),
+    .csr_cmd_dir(csr_cmd_dir),
+    .csr_cmd_index(csr_cmd_index),
+    .sad_cmd_done(sad_cmd_done),
+    .sad_cmd_status(sad_cmd_status),
+    .sad_orsp_valid(sad_orsp_valid),
+    .sad_orsp_status(sad_orsp_status),
+    .sad_orsp_count(sad_orsp_count),
+    .dec_cmt_valid(dec_cmt_valid),
+    .dec_cmt_index(dec_cmt_index),
+    .sad_cmt_ready(sad_cmt_ready),
+    .sad_crsp_valid(sad_crsp_valid),
+    .sad_crsp_status(sad_crsp_status),
+    .enc_job_valid(enc_job_valid),
+    .dec_job_valid(dec_job_valid)
 );

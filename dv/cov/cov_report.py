@@ -91,6 +91,23 @@ def excluded(rules, sources, rel, path, kind, line, span):
     return None
 
 
+def load_plan(path):
+    plan = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 2)
+            state = parts[1] if len(parts) > 1 else "hit"
+            if state not in ("hit", "excluded", "gap"):
+                sys.exit(f"{path}:{number}: state must be excluded or gap, or left out")
+            if state != "hit" and (len(parts) < 3 or not parts[2].strip()):
+                sys.exit(f"{path}:{number}: an excluded point or a gap needs a reason")
+            plan.append((parts[0], state, parts[2].strip() if len(parts) > 2 else ""))
+    return plan
+
+
 def unit_of(rel):
     parts = rel.split("/")
     return parts[1] if len(parts) > 2 and parts[0] == "rtl" else None
@@ -107,6 +124,7 @@ def main():
     parser.add_argument("--rtl-dat", required=True, help="RTL points left after exclusions")
     parser.add_argument("--missed", required=True, help="list of missed lines and branches")
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--cover-plan", help="cover points of the test plan with their states")
     parser.add_argument("merged")
     args = parser.parse_args()
 
@@ -117,6 +135,7 @@ def main():
     # Points summed over instances and parameter sets, keyed by source place
     merged = defaultdict(int)
     covers = defaultdict(int)
+    cover_names = defaultdict(int)
     with open(args.merged) as handle:
         for text in handle:
             if not text.startswith("C '"):
@@ -130,6 +149,7 @@ def main():
                 if page.startswith("v_user") or kind == "user":
                     name = f"{fields.get('h', '')} {rel}:{fields.get('l')} {fields.get('o', '')}"
                     covers[name.strip()] += count
+                    cover_names[fields.get("o", "")] += count
                 continue
             if unit_of(rel) is None:
                 continue
@@ -222,6 +242,29 @@ def main():
         print(f"  {count:>10}  {name}")
 
     failed = False
+    if args.cover_plan:
+        plan = load_plan(args.cover_plan)
+        print(f"test plan cover points: {sum(1 for n, st, _ in plan if st == 'hit')} required, "
+              f"{sum(1 for n, st, _ in plan if st == 'excluded')} excluded, "
+              f"{sum(1 for n, st, _ in plan if st == 'gap')} known gaps")
+        for name, state, reason in plan:
+            count = cover_names.get(name)
+            if count is None:
+                print(f"cover point {name} of the plan is not in the coverage data")
+                failed = True
+            elif state == "hit" and count == 0:
+                print(f"cover point {name} was never hit")
+                failed = True
+            elif state == "excluded" and count:
+                print(f"cover point {name} is excluded but was hit {count} times, so it is reachable")
+                failed = True
+            elif state == "gap" and count == 0:
+                print(f"cover point {name} was never hit, known gap: {reason}")
+                failed = True
+            elif state == "gap":
+                print(f"cover point {name} is listed as a gap but was hit {count} times, "
+                      "take it off the list")
+                failed = True
     for rule in rules:
         if rule["hits"] == 0:
             print(f"stale exclusion {rule['where']}: {rule['file']} {rule['kind']} matches nothing")

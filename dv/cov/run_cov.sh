@@ -22,8 +22,8 @@ for tool in verilator verilator_coverage python3 make timeout xargs sed awk; do
   command -v "$tool" > /dev/null || fail "missing tool $tool"
 done
 [ -n "${COV_TOP_SOURCES:-}" ] || fail "no top-level sources given"
-for file in ${COV_TOP_SOURCES} dv/tests/tests.txt dv/cov/exclusions.txt dv/cov/cov_report.py \
-  dv/cov/al_cov_dump.sv dv/cov/al_cov_dump.cpp; do
+for file in ${COV_TOP_SOURCES} dv/tests/tests.txt dv/cov/exclusions.txt dv/cov/cover_points.txt \
+  dv/cov/cov_report.py dv/cov/al_cov_dump.sv dv/cov/al_cov_dump.cpp; do
   [ -f "$file" ] || fail "missing file $file"
 done
 for unit in $units; do
@@ -63,7 +63,20 @@ for unit in $units; do
   mkdir -p "$dir"
   top=al_$unit
   [ "$unit" = csr ] && top=al_pwr_csr
-  echo "bind $top al_cov_dump u_al_cov_dump ();" > "$dir/al_cov_bind.sv"
+  bind="bind $top al_cov_dump u_al_cov_dump ();"
+  # Cover points of the plan that the unit testbench can reach at its own
+  # ports. The unit Makefiles do not see the bind file, so a changed bind file
+  # (the checksum follows the cover file) clears the unit's build.
+  cover=dv/cov/al_${unit}_cov.sv
+  if [ -f "$cover" ]; then
+    bind="$bind
+\`include \"$root/$cover\" // $(cksum < "$cover" | awk '{ print $1 }')"
+  fi
+  if [ "$(cat "$dir/al_cov_bind.sv" 2> /dev/null)" != "$bind" ]; then
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    printf '%s\n' "$bind" > "$dir/al_cov_bind.sv"
+  fi
   sed -E 's/^(\t.*)\<verilator /\1verilator $(COV_VFLAGS) /' "dv/unit/$unit/Makefile" > "$dir/Makefile"
   grep -q 'COV_VFLAGS' "$dir/Makefile" || fail "no verilator call found in dv/unit/$unit/Makefile"
 done
@@ -124,6 +137,7 @@ done
 verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat || fail "merge failed"
 python3 dv/cov/cov_report.py --root "$root" --exclusions dv/cov/exclusions.txt \
   --rtl-dat "$out/rtl.dat" --missed "$out/missed.txt" --minimum "$minimum" \
+  --cover-plan dv/cov/cover_points.txt \
   "$out/merged.dat" | tee "$out/report.txt"
 report=${PIPESTATUS[0]}
 [ -s "$out/rtl.dat" ] || fail "no RTL coverage written"
@@ -132,4 +146,4 @@ verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 "
 echo "annotated sources in $out/annotated, missed places in $out/missed.txt"
 echo "coverage run took $(($(date +%s) - start)) s"
 [ "$bad" -eq 0 ] || fail "$bad runs failed"
-[ "$report" -eq 0 ] || fail "below $minimum% or the exclusion list is out of date"
+[ "$report" -eq 0 ] || fail "below $minimum%, a cover point of the plan missed, or a list out of date"

@@ -387,6 +387,27 @@ void t_invalid_sa(Env& env) {
   env.finish();
 }
 
+void t_red_oversize(Env& env) {
+  env.reset();
+  random_flow(env, 0.9, 0.8, false);
+  install(env, false, 2, make_cfg(env, true, false, false, kDfClear, 1500));
+  for (int n = 0; n < 12; n++) {
+    // Whole oversize packets, oversize headers on short frames, and good
+    // packets between them that must still flow
+    const int kind = n % 3;
+    if (kind == 0) {
+      env.send_red(inner(env, env.rng.range(9199, 9400)), 2);
+    } else if (kind == 1) {
+      Bytes head = inner(env, env.rng.range(9199, 16000));
+      head.resize(size_t(env.rng.range(20, 200)));
+      env.send_red(head, 2);
+    } else {
+      env.send_red(inner(env, env.rng.range(20, 1400)), 2);
+    }
+  }
+  env.finish();
+}
+
 void t_bad_icv(Env& env) {
   env.reset();
   random_flow(env, 0.9, 0.8, false);
@@ -1692,6 +1713,7 @@ const std::map<std::string, TestFn>& test_table() {
       {"df_policy", t_df_policy},
       {"esn", t_esn},
       {"esn_window_wrap", t_esn_window_wrap},
+      {"red_oversize", t_red_oversize},
       {"rollover", t_rollover},
       {"invalid_sa", t_invalid_sa},
       {"bad_icv", t_bad_icv},
