@@ -25,6 +25,13 @@ Features not built yet
    * - ``make pnr``
      - Not written yet. The layout flow, the gate-level run and the power
        figure at 10% load come with power control.
+   * - Synthesis and timing figures
+     - ``make synth`` runs Yosys and OpenSTA without a placement, so
+       nothing buffers high-fanout nets and its slack figures mean nothing
+       (one run of al_gcm alone showed -55 ns on a path of eight cells
+       whose fanouts were 244 and 624). A flow with placement, a smaller
+       composite-field S-box and the path fixes are not on this branch yet,
+       so the cell count, macro count and worst slack are not reported.
 
 Weaknesses
 ----------
@@ -71,3 +78,7 @@ Weaknesses
      - A fragment that ends before its total length is stored with its
        declared extent, so its unwritten rows keep old buffer bytes. The
        datagram is always dropped as DEC_SHORT, so they never leave.
+
+   * - The al_enc unit testbench writes no coverage
+     - Its bench does not call the model's final step, so al_enc's line and
+       branch figures come from the top-level tests alone.

@@ -24,7 +24,32 @@ Verilog-2005 for one 80 MHz clock on IHP SG13G2.
 
 ## Features on main
 
-STATUS_FEATURES
+- Four 64-bit AXI4-Stream data ports, a 64-bit exception stream and a
+  32-bit APB4 register port, on one 80 MHz clock.
+- Outbound: a 2 KB ingress FIFO with 64 descriptor slots, SA fetch with
+  atomic sequence and Identification reservation, inner header checks with
+  one drop counter per packet, ESP with AES-128-GCM or AES-256-GCM
+  (RFC 4106, ESN on or off), DF copy, set or clear, pre-fragmentation of
+  the inner packet or cut-through post-fragmentation of the outer packet at
+  MTUs from 1,024 to 9,198 bytes, and the length rules for padded and
+  short red streams.
+- Crypto pool: eight AES lanes with on-the-fly key expansion for both key
+  sizes, one block issued per cycle, per-direction keystream queues that
+  retire in issue order, and one GHASH multiplier per direction. Each
+  lane's clock gate follows its own load.
+- SA store: 256 outbound and 256 inbound SAs, two-choice hashed SPI lookup,
+  install, mode update and delete with status codes, a 256-bit anti-replay
+  window checked before decryption and again at acceptance, generation
+  counts for rekeys with packets in flight, and the sequence rollover stop.
+- Inbound: outer header checks, a cut-through whole-packet path, 64-context
+  reassembly in 512 pages of 256 bytes with duplicate, overlap and
+  end-consistency rules, eviction, timeouts and a byte-fair merge that no
+  ready datagram waits behind for more than 128 packets, then ESP checks
+  with one drop counter per packet by a fixed precedence.
+- 48 statistics counters of 64 bits with a consistent high-word read, an
+  exception queue with per-unit staging, and an interrupt.
+- Power control and the unit clock enables are not built yet (see the
+  known issues).
 
 ## Running
 
@@ -36,16 +61,45 @@ compiler and OpenSSL's libcrypto headers (Debian package libssl-dev).
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make test SEED=7` | every unit testbench, then every top-level test, on a fixed seed |
+| `make throughput` | the 2.5 Gb/s sweep alone, printed as one table |
+| `make formal` | the SymbiYosys proofs |
+| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv` against their tests |
+| `make coverage` | line and branch coverage of the RTL and the test-plan cover points |
+| `make sim-flow` | `al_sim` on the captures in `dv/tests/cases` with the scapy and tshark checks (also part of `make test`) |
 | `make model` | the Murphi models of the replay rules (needs the Debian package rumur; not in CI) |
 | `make model-selftest` | the C++ reference model against known answers |
 | `make synth` | synthesis onto IHP SG13G2 and static timing at the slow and fast corners (not in CI) |
 
+Captures can be replayed with
+`build/sim/al_sim --red-in lan.pcap --black-in wan.pcap --sa sa.txt --out-dir run/`
+after `make sim-build`; [doc/al_sim.rst](doc/al_sim.rst) gives the SA file
+format. The test inputs need Debian's python3-scapy and tshark.
+
 CI runs `.ci/run`, which installs what is missing and then runs
-`make lint elab` and `make test SEED=7`.
+`make lint elab`, `make formal`, `make mutants`, `make coverage` and
+`make test SEED=7`, in about 15 minutes on 8 cores.
 
 ## Measured results
 
-STATUS_RESULTS
+Figures from the make targets named, on SEED=7. The customer's targets are
+in the first column.
+
+| Target | Measured | Make target |
+|---|---|---|
+| Both directions at 2.5 Gb/s at once under AES-256-GCM, frames of 64 to 1518 bytes, no red-in backpressure | 2.500 Gb/s delivered each way at 64, 65, 128, 256, 512, 1024, 1280 and 1518 bytes and a 7:4:1 mix, 0 red-in stall cycles, red and black out always ready, 1518-byte frames post-fragmented at a 1,492-byte MTU | `make throughput` |
+| Average lanes at 10% load, at most 1.5 enabled | 0.68 lanes busy (lanes enabled is measured with power control, not built) | `make throughput` |
+| Reassembly of 64 interleaved 9,198-byte datagrams at MTU 1500 with 1% loss | 62 of 62 complete datagrams delivered at the top level (2 lost a fragment), all pages back within one timeout | `make test` (`ras_64`, and `reassembly_64` in the al_ras unit test) |
+| Wake from fully gated in at most 24 cycles | not measured, power control not built | |
+| Power at 10% load at most 30% of full load | not measured, `make pnr` not written | |
+
+| Check | Result | Make target |
+|---|---|---|
+| Unit and top-level tests, capture flow | 140 passed, 0 failed: seven unit testbenches (75 tests), 60 top-level tests and 5 capture cases | `make test SEED=7` |
+| Replay models | 17,977,042 and 676,637 states, no error | `make model` |
+| Formal proofs | retirement order, replay window, page allocator and FIFO proved by induction | `make formal` |
+| Mutants | 29 of 30 killed, 1 proved equivalent with eqy | `make mutants` |
+| RTL coverage | 99.77% of lines and 98.67% of branches after 11 exclusions with reasons; 43 of 43 test-plan cover points hit, 1 more excluded as unreachable | `make coverage` |
+| Synthesis and timing on IHP SG13G2 | not measured on this branch yet (see the known issues) | `make synth` |
 
 ## Known issues
 
@@ -57,4 +111,6 @@ See [doc/known_issues.rst](doc/known_issues.rst).
 - [doc/units.rst](doc/units.rst): the signals between the units
 - [doc/design_review.rst](doc/design_review.rst): faults found in review and their tests
 - [doc/replay_model.rst](doc/replay_model.rst): the Murphi models of the replay rules
+- [doc/formal.rst](doc/formal.rst), [doc/mutants.rst](doc/mutants.rst), [doc/coverage.rst](doc/coverage.rst): the proofs, the mutant table and the coverage flow
+- [doc/al_sim.rst](doc/al_sim.rst): the capture replay program and its checks
 - [sw/al_regs.h](sw/al_regs.h): the register map for software
