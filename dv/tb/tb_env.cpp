@@ -260,7 +260,7 @@ void Env::drive() {
   top_->pwrite = pwrite_;
   top_->paddr = psel_ ? paddr_ : uint16_t(rng.next() & 0xfff);
   top_->pwdata = psel_ ? pwdata_ : uint32_t(rng.next());
-  top_->pstrb = 0xf;
+  top_->pstrb = apb_strobe;
 }
 
 void Env::sample() {

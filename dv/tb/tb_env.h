@@ -268,6 +268,7 @@ class Env {
   uint64_t last_progress = 0;
   uint64_t apb_accesses = 0;
   uint64_t apb_wait_errors = 0;  // the first one is reported at once, the count by finish()
+  uint8_t apb_strobe = 0xf;      // pstrb of every access, which the block ignores
 
  private:
   VerilatedContext* ctx_;

@@ -2,6 +2,8 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <initializer_list>
+#include <set>
 #include <string>
 
 #include "tb_env.h"
@@ -1863,6 +1865,851 @@ void t_ras_reset(Env& env) {
 }
 
 // ---------------------------------------------------------------------------
+// Customer features at their limits
+
+uint32_t cmd_word(al::CmdOp op, bool inbound, int index) {
+  return uint32_t(op) | (inbound ? 1u << 8 : 0u) | uint32_t(index) << 16;
+}
+
+// SA_CMD written and polled by hand, outside the scoreboards, for commands
+// that change no SA
+uint32_t raw_command(Env& env, uint32_t word) {
+  bool err = false;
+  env.write(reg::kSaCmd, word, &err);
+  if (err) env.error("pslverr on SA_CMD 0x%08x with no command busy", word);
+  for (int i = 0; i < 20000; i++) {
+    uint32_t st = env.read(reg::kSaCmdStatus);
+    if (!(st & 1) && (st & 2)) return st;
+    env.run(2);
+  }
+  env.fatal("SA command 0x%08x never completed", word);
+  return 0;
+}
+
+struct CounterWant {
+  int stat;
+  uint64_t value;
+};
+
+void expect_counters(Env& env, const char* when, std::initializer_list<CounterWant> wants) {
+  for (const CounterWant& w : wants) {
+    uint64_t got = env.read_counter(w.stat);
+    if (got != w.value)
+      env.error("counter %d is %llu %s, expected %llu", w.stat,
+                static_cast<unsigned long long>(got), when,
+                static_cast<unsigned long long>(w.value));
+  }
+}
+
+Bytes with_total(Bytes p, int total) {
+  put16(p, 2, uint16_t(total));
+  fix_checksum(p);
+  return p;
+}
+
+Bytes not_esp(Env& env, Peer& p, int length) {
+  Bytes b = peer_packet(p, inner(env, length));
+  b[9] = 17;
+  fix_checksum(b);
+  return b;
+}
+
+// Outbound checks alone and in pairs, where the first failing check of the
+// table counts, and the DF rule right at the MTU
+void t_red_checks(Env& env) {
+  env.reset();
+  random_flow(env, 0.9, 0.8, false);
+  install(env, false, 0, make_cfg(env, false, false, false, kDfSet, 1500));
+  install(env, false, 1, make_cfg(env, true, false, true, kDfCopy, 1024));
+  install(env, false, 2, make_cfg(env, true, false, false, kDfClear, 9198));
+  constexpr uint8_t kNoSa = 200;
+
+  // Malformed inner headers
+  Bytes v6 = inner(env, 300);
+  v6[0] = 0x65;
+  fix_checksum(v6);
+  Bytes ihl4 = inner(env, 300);
+  ihl4[0] = 0x44;
+  fix_checksum(ihl4);
+  Bytes bad_sum = inner(env, 300);
+  bad_sum[10] ^= 0x01;
+  Bytes below_ihl = with_total(inner(env, 300), 16);
+  Bytes below_options = with_total(with_options(inner(env, 300)), 22);
+  for (const Bytes* b : {&v6, &ihl4, &bad_sum, &below_ihl, &below_options}) env.send_red(*b, 0);
+
+  // Two failing checks at once
+  Bytes bad_big = inner(env, 9300);
+  bad_big[10] ^= 0x01;
+  env.send_red(bad_big, kNoSa);
+  env.send_red(inner(env, 9199), kNoSa);
+  env.send_red(inner(env, 4000, true), kNoSa);
+
+  // Inner length limit
+  env.send_red(inner(env, 9198), 2);
+  env.send_red(inner(env, 9199), 2);
+
+  // DF SET at the MTU: 1,446 bytes make exactly 1,500, 1,447 make 1,504
+  env.send_red(inner(env, 1446), 0);
+  env.send_red(inner(env, 1447), 0);
+
+  // PREFRAG with inner DF, and inner options that fall back to the outer rule
+  env.send_red(inner(env, 3000, true), 1);
+  env.send_red(with_options(inner(env, 3000, true)), 1);
+  env.send_red(with_options(inner(env, 3000, false)), 1);
+
+  // Smallest packet, alone and in a padded Ethernet frame
+  env.send_red(inner(env, 20), 2);
+  Bytes padded = inner(env, 20);
+  padded.resize(46, 0);
+  env.send_red(padded, 2);
+  env.finish();
+}
+
+// Frames of 16,383 bytes, the longest at any stream port, whose bytes past
+// the IPv4 total length are discarded
+void t_stream_limits(Env& env) {
+  env.reset();
+  random_flow(env, 0.9, 0.8, false);
+  constexpr size_t kFrameMax = 16383;
+  install(env, false, 4, make_cfg(env, false, false, false, kDfClear, 9198));
+  install(env, false, 5, make_cfg(env, true, false, true, kDfClear, 1024));
+  Peer p = make_peer(env, 4, true, false);
+  auto stretch = [&](Bytes b) {
+    while (b.size() < kFrameMax) b.push_back(uint8_t(env.rng.next()));
+    return b;
+  };
+  for (int length : {20, 100, 9198}) {
+    env.send_red(stretch(inner(env, length)), 4);
+    env.send_red(stretch(inner(env, length)), 5);
+  }
+  env.send_red(stretch(inner(env, 9199)), 4);
+  env.send_red(inner(env, 300), 4);
+
+  // 9,416 inner bytes make the longest outer packet, 9,472 bytes
+  env.send_black(stretch(peer_packet(p, inner(env, 9416))));
+  env.send_black(stretch(peer_packet(p, inner(env, 40))));
+  env.send_black(stretch(not_esp(env, p, 80)));
+  env.send_black(peer_packet(p, inner(env, 300)));
+  env.finish();
+}
+
+// Sequence numbers at 2^64 - 1 with ESN on, both ways, and an inbound high
+// word that may not be inferred below 0 or above 2^32 - 1
+void t_esn_limits(Env& env) {
+  env.reset();
+  constexpr uint64_t kSeq64Max = ~0ull;
+  env.write(reg::kIrqMask, 1u << 3);
+  SaConfig a = make_cfg(env, false, true, false, kDfCopy, 1500, 64, kSeq64Max - 2);
+  install(env, false, 0, a);
+  install(env, false, 1, make_cfg(env, true, true, true, kDfClear, 1024, 64, kSeq64Max - 1));
+  install(env, false, 2, make_cfg(env, false, false, false, kDfSet, 1500, 64, kSeq32Max));
+  for (int n = 0; n < 5; n++) env.send_red(inner(env, 100 + n), 0);
+  env.send_red(inner(env, 2500), 1);  // three pieces, two numbers left
+  env.send_red(inner(env, 200), 1);
+  env.send_red(inner(env, 3000), 2);  // the DF drop spends the last number
+  env.send_red(inner(env, 200), 2);
+  env.wait_sources();
+  env.run(3000);
+  if (!env.irq() || !(env.read(reg::kIrqStatus) & 8))
+    env.error("irq or IRQ_STATUS.SA_EXPIRED not raised by SAs out of numbers");
+  env.write(reg::kIrqStatus, 0xf);
+
+  // MODE keeps the spent numbers, an install brings them back
+  SaConfig m = a;
+  m.mode = al::mode_word(false, true, false, kDfClear, 90, 9198);
+  expect_status(env, env.command(al::kCmdMode, false, 0, m), al::kStOk, "MODE on an expired SA");
+  env.send_red(inner(env, 100), 0);
+  env.wait_sources();
+  env.run(1000);
+  install(env, false, 0, make_cfg(env, true, true, false, kDfCopy, 1500, 64, kSeq64Max));
+  env.send_red(inner(env, 100), 0);
+  env.send_red(inner(env, 100), 0);
+
+  // Inbound one packet at a time, because the inferred high word depends on
+  // the window that the pre-check sees
+  Peer top = make_peer(env, 50, true, true, kSeq64Max - 1);
+  Peer low = make_peer(env, 51, false, true, 5);
+  Peer plain = make_peer(env, 52, false, false, kSeq32Max - 1);
+  struct Shot {
+    Peer* peer;
+    uint64_t seq;
+  };
+  const Shot shots[] = {
+      {&top, kSeq64Max},       {&top, kSeq64Max},       {&top, 5},
+      {&top, kSeq64Max - 255}, {&top, kSeq64Max - 256}, {&low, kSeq64Max - 15},
+      {&low, 3},               {&low, 0},               {&low, 0},
+      {&low, 5},               {&low, 6},               {&plain, kSeq32Max},
+      {&plain, kSeq32Max},     {&plain, kSeq32Max - 255}, {&plain, kSeq32Max - 256},
+  };
+  for (const Shot& s : shots) {
+    env.send_black(peer_at(*s.peer, inner(env, 80), s.seq));
+    env.wait_sources();
+    env.run(600);
+  }
+  env.finish();
+}
+
+// Replay window edges with ESN off: an install marks its top as received,
+// every number from 0 is in the window while the top is below 256, and a
+// move by exactly 256 empties the window
+void t_replay_edges(Env& env) {
+  env.reset();
+  random_flow(env, 0.9, 0.8, false);
+  Peer p = make_peer(env, 60, false, false, 100);
+  const uint64_t order[] = {0,   100, 99,  356, 100, 101,    611,   355,   356,
+                            357, 867, 611, 612, 100000, 99745, 99744, 99745};
+  for (uint64_t s : order) env.send_black(peer_at(p, inner(env, env.rng.range(20, 300)), s));
+  env.finish();
+}
+
+// Inbound packets failing two checks count under the earlier entry of the
+// table, and ESP lengths at their limits, whole and reassembled
+void t_dec_check_order(Env& env) {
+  env.reset();
+  Peer p = make_peer(env, 70, false, false);
+  Peer ghost;
+  ghost.cfg = make_cfg(env, true, false, false, kDfCopy, 1500);
+
+  // Outer checks: a bad checksum before the protocol, the protocol before
+  // a fragment with reassembly off
+  Bytes stale_sum = peer_packet(p, inner(env, 200));
+  stale_sum[9] = 17;
+  env.send_black(stale_sum);
+  Bytes udp_fragment = as_fragment(not_esp(env, p, 200), 0, true);
+  env.send_black(udp_fragment);
+
+  // Unknown SPI with a short stream or a bad length, so no report
+  Bytes short_ghost = peer_packet(ghost, inner(env, 300));
+  short_ghost.resize(100);
+  env.send_black(short_ghost);
+  env.send_black(peer_region(ghost, Bytes(3, 0)));
+  env.send_black(peer_region(ghost, Bytes(6, 0)));
+
+  // Shortest ESP packet, 36 bytes, from an unknown SPI with a tail, then known
+  Bytes tiny = peer_region(ghost, Bytes{1, 2, 2, 4});
+  tiny.insert(tiny.end(), 24, 0xee);
+  env.send_black(tiny);
+  env.send_black(peer_region(p, Bytes{1, 2, 2, 4}));
+  env.send_black(peer_region(p, Bytes{0, 0, 2, 4}));
+
+  // Pad length at its limit, then one above
+  env.send_black(peer_region(p, Bytes{1, 2, 3, 4, 5, 6, 6, 4}));
+  env.send_black(peer_region(p, Bytes{1, 2, 3, 4, 5, 6, 7, 4}));
+
+  // ICV before padding, padding before a dummy, dummy and next header
+  // before the inner header
+  Bytes in = inner(env, 300);
+  Bytes region = esp_region(in, 4, 4);
+  region[in.size()] ^= 0x40;
+  Bytes icv_and_pad = peer_region(p, region);
+  icv_and_pad.back() ^= 0x01;
+  env.send_black(icv_and_pad);
+  region = esp_region(in, 4, 59);
+  region[in.size()] ^= 0x40;
+  env.send_black(peer_region(p, region));
+  Bytes junk = inner(env, 300);
+  junk[0] = 0x65;
+  env.send_black(peer_region(p, esp_region(junk, 0, 59)));
+  env.send_black(peer_region(p, esp_region(junk, 0, 17)));
+
+  // Longest ESP packets: 9,452 bytes under a 20-byte header, 9,448 under 24
+  for (int length : {9416, 9417, 9418, 9419}) env.send_black(peer_packet(p, inner(env, length)));
+  al::PeerOptions options;
+  options.outer_options = 1;
+  for (int length : {9412, 9416}) {
+    env.send_black(
+        al::Model::peer_encapsulate(p.cfg, inner(env, length), p.seq, p.ident, options));
+    p.seq++;
+    p.ident++;
+  }
+
+  // Replay before a bad ICV, with the first copy accepted before the second
+  Bytes first = peer_at(p, inner(env, 100), 5000);
+  env.send_black(first);
+  env.wait_sources();
+  env.run(600);
+  Bytes again = peer_at(p, inner(env, 100), 5000);
+  again.back() ^= 0x01;
+  env.send_black(again);
+  env.wait_sources();
+  env.run(600);
+  p.seq = 5001;
+
+  // Reassembled ESP lengths of 9,452, 9,456 and the datagram limit of 9,472
+  env.set_ras_enable(true);
+  std::vector<Bytes> datagrams = {peer_packet(p, inner(env, 9416)), peer_region(p, Bytes(9424, 0)),
+                                  peer_region(p, Bytes(9440, 0))};
+  for (const Bytes& d : datagrams) {
+    env.send_black(piece(d, 0, 4000, true));
+    env.send_black(piece(d, 4000, d.size() - 20, false));
+  }
+  env.finish();
+}
+
+// SA command rules: a command during initialization, the order of the
+// refusal codes, DELETE without shadows, MODE keeping AES256 and ESN, DONE
+// and BUSY in the status registers, and SA_CMD written while busy
+void t_cmd_rules(Env& env) {
+  env.reset_assert();
+  env.run(8);
+  env.reset_release();
+  env.write(reg::kIrqMask, 1);
+  env.write_shadows(make_cfg(env, false, false, false, kDfCopy, 1500));
+  if (env.read(reg::kStatus) & 1)
+    env.error("INIT_DONE already set after 16 APB writes, so BUSY is not tested");
+  uint32_t st = raw_command(env, cmd_word(al::kCmdInstall, false, 5));
+  if ((st >> 4 & 7) != al::kStBusy)
+    env.error("install during initialization: status %u, expected BUSY", st >> 4 & 7);
+  if (!(env.read(reg::kIrqStatus) & 1))
+    env.error("CMD_DONE not set by the command during initialization");
+  for (int guard = 0;; guard++) {
+    bool high = env.irq();
+    if (env.read(reg::kStatus) & 1) break;
+    if (high) {
+      env.error("irq high during initialization");
+      break;
+    }
+    if (guard > 4000) env.fatal("STATUS.INIT_DONE never set after reset");
+  }
+  env.run(2);
+  if (!env.irq()) env.error("irq low after initialization with CMD_DONE set and unmasked");
+  env.write(reg::kIrqStatus, 1);
+  env.write(reg::kIrqMask, 0);
+  env.send_red(inner(env, 100), 5);
+
+  // Refusal order: BAD_ARG, NOT_VALID, DUP_SPI
+  SaConfig good = make_cfg(env, false, false, false, kDfCopy, 1500);
+  SaConfig bad_mtu = good;
+  bad_mtu.mode = al::mode_word(false, false, false, kDfCopy, 64, 1023);
+  SaConfig bad_df = good;
+  bad_df.mode = al::mode_word(false, false, false, 3, 64, 1500);
+  SaConfig zero_mode = good;
+  zero_mode.mode = 0;
+  expect_status(env, env.command(al::kCmdMode, false, 6, bad_mtu), al::kStBadArg,
+                "MODE with MTU 1023 on an invalid SA");
+  expect_status(env, env.command(al::kCmdMode, true, 6, bad_df), al::kStBadArg,
+                "inbound MODE with DF 3 on an invalid SA");
+  expect_status(env, env.command(al::kCmdDelete, false, 6, zero_mode), al::kStNotValid,
+                "DELETE on an invalid SA with MTU 0 in the shadows");
+  install(env, false, 7, good);
+  expect_status(env, env.command(al::kCmdDelete, false, 7, zero_mode), al::kStOk,
+                "DELETE with MTU 0 in the shadows");
+  env.send_red(inner(env, 100), 7);
+
+  Peer a = make_peer(env, 8, false, false);
+  SaConfig dup = make_cfg(env, true, false, false, kDfCopy, 1500, 64, 0);
+  dup.spi = a.cfg.spi;
+  SaConfig dup_bad = dup;
+  dup_bad.mode = al::mode_word(true, false, false, kDfCopy, 64, 9199);
+  expect_status(env, env.command(al::kCmdInstall, true, 9, dup_bad), al::kStBadArg,
+                "inbound install with a taken SPI and MTU 9199");
+  expect_status(env, env.command(al::kCmdInstall, true, 9, dup), al::kStDupSpi,
+                "inbound install with a taken SPI");
+  expect_status(env, env.command(al::kCmdDelete, true, 8, zero_mode), al::kStOk,
+                "inbound DELETE with MTU 0 in the shadows");
+  install(env, true, 9, dup);
+  Peer b;
+  b.index = 9;
+  b.cfg = dup;
+  for (int n = 0; n < 2; n++) {
+    env.send_black(peer_packet(a, inner(env, 200)));
+    env.send_black(peer_packet(b, inner(env, 200)));
+  }
+
+  // MODE ignores AES256 and ESN, and a refused MODE changes nothing
+  SaConfig c = make_cfg(env, false, false, false, kDfCopy, 1500, 64);
+  install(env, false, 10, c);
+  for (int n = 0; n < 3; n++) env.send_red(inner(env, env.rng.range(20, 1400)), 10);
+  SaConfig flip = c;
+  flip.mode = al::mode_word(true, true, false, kDfClear, 77, 1024);
+  expect_status(env, env.command(al::kCmdMode, false, 10, flip), al::kStOk,
+                "MODE with AES256 and ESN set");
+  for (int n = 0; n < 4; n++) env.send_red(inner(env, env.rng.range(900, 2000)), 10);
+  SaConfig refused = c;
+  refused.mode = al::mode_word(false, false, true, kDfSet, 9, 9199);
+  expect_status(env, env.command(al::kCmdMode, false, 10, refused), al::kStBadArg,
+                "MODE with MTU 9199");
+  for (int n = 0; n < 3; n++) env.send_red(inner(env, env.rng.range(900, 2000)), 10);
+  Peer q = make_peer(env, 11, true, false);
+  for (int n = 0; n < 3; n++) env.send_black(peer_packet(q, inner(env, 300)));
+  SaConfig qflip = q.cfg;
+  qflip.mode = al::mode_word(false, true, false, kDfCopy, 64, 1500);
+  expect_status(env, env.command(al::kCmdMode, true, 11, qflip), al::kStOk,
+                "inbound MODE with AES256 clear and ESN set");
+  for (int n = 0; n < 3; n++) env.send_black(peer_packet(q, inner(env, 300)));
+  env.drain();
+
+  // DONE and the code stay until the next command
+  uint32_t held = env.read(reg::kSaCmdStatus);
+  env.run(300);
+  if (!(held & 2) || env.read(reg::kSaCmdStatus) != held)
+    env.error("SA_CMD_STATUS 0x%x did not keep DONE and its code", held);
+
+  // A second SA_CMD right behind the first
+  SaConfig c12 = make_cfg(env, true, false, false, kDfCopy, 1500);
+  env.write_shadows(c12);
+  bool err = false;
+  env.write(reg::kSaCmd, cmd_word(al::kCmdInstall, false, 12), &err);
+  env.write(reg::kSaCmd, cmd_word(al::kCmdInstall, false, 13), &err);
+  uint32_t first = env.read(reg::kSaCmdStatus);
+  uint32_t status = env.read(reg::kStatus);
+  uint32_t second = env.read(reg::kSaCmdStatus);
+  if ((first & 3) == 3 || (second & 3) == 3)
+    env.error("SA_CMD_STATUS 0x%x then 0x%x, BUSY with DONE still set", first, second);
+  if ((first & 1) && (second & 1) && !(status & 2))
+    env.error("STATUS.CMD_BUSY clear while SA_CMD_STATUS.BUSY was set");
+  for (int i = 0; (env.read(reg::kSaCmdStatus) & 3) != 2; i++)
+    if (i > 20000) env.fatal("install of SA 12 never completed");
+  env.write(reg::kIrqStatus, 1);
+  env.model.command(al::kCmdInstall, false, 12, c12);
+  if (!err) {
+    env.note("the first command ended before the second SA_CMD write, so both ran");
+    env.model.command(al::kCmdInstall, false, 13, c12);
+  }
+  expect_status(env, env.command(al::kCmdMode, false, 12, c12), al::kStOk, "MODE on SA 12");
+  expect_status(env, env.command(al::kCmdMode, false, 13, c12), err ? al::kStNotValid : al::kStOk,
+                "MODE on SA 13");
+  env.finish();
+}
+
+// All 256 SAs of each direction at once with traffic on every index, then
+// a quarter of them deleted and installed again under new SPIs
+void t_sa_all(Env& env) {
+  env.reset();
+  env.budget = 8000000;
+  env.loopback = true;
+  env.set_ras_enable(true);
+  random_flow(env, 0.9, 0.8, false);
+  std::set<uint32_t> spis;
+  auto fresh_cfg = [&](int index) {
+    const int mtus[4] = {1024, 1492, 1500, 9198};
+    SaConfig c;
+    do {
+      c = make_cfg(env, index & 1, index & 2, index % 5 == 0, kDfClear, mtus[(index >> 2) & 3],
+                   1 + index % 250, 1);
+    } while (!spis.insert(c.spi).second);
+    return c;
+  };
+  for (int i = 0; i < al::kNumSa; i++) install_pair(env, i, fresh_cfg(i));
+
+  std::set<int> seen;
+  auto next = env.red_out.on_frame;
+  env.red_out.on_frame = [&, next](const Frame& f) {
+    next(f);
+    seen.insert(f.user);
+  };
+  auto traffic = [&](int rounds) {
+    std::vector<int> order;
+    for (int r = 0; r < rounds; r++)
+      for (int i = 0; i < al::kNumSa; i++) order.push_back(i);
+    std::shuffle(order.begin(), order.end(), env.rng.gen);
+    for (int i : order) {
+      int length = env.rng.chance(0.05) ? env.rng.range(1500, 4000) : env.rng.range(20, 600);
+      env.send_red(inner(env, length), uint8_t(i));
+    }
+  };
+  traffic(2);
+  env.drain();
+  if (seen.size() != size_t(al::kNumSa))
+    env.error("%zu of 256 inbound SAs delivered a packet", seen.size());
+
+  SaConfig none;
+  std::vector<int> picked;
+  for (int i = 0; i < al::kNumSa; i++)
+    if (env.rng.chance(0.25) || i == 0 || i == al::kNumSa - 1) picked.push_back(i);
+  for (int i : picked) {
+    expect_status(env, env.command(al::kCmdDelete, true, uint8_t(i), none), al::kStOk,
+                  "inbound DELETE");
+    expect_status(env, env.command(al::kCmdDelete, false, uint8_t(i), none), al::kStOk,
+                  "outbound DELETE");
+  }
+  for (int i : picked) install_pair(env, i, fresh_cfg(i + 1));
+  seen.clear();
+  traffic(1);
+  env.drain();
+  if (seen.size() != size_t(al::kNumSa))
+    env.error("%zu of 256 inbound SAs delivered a packet after the reinstall", seen.size());
+  env.finish();
+}
+
+// All 64 reassembly contexts taken: a new datagram evicts the oldest open
+// or poisoned one, and later fragments of an evicted datagram start over
+void t_ras_contexts(Env& env) {
+  env.reset();
+  env.set_ras_enable(true);
+  RasTimer timer = program_timer(env, 100, 1000);
+  Peer p = make_peer(env, 43, false, false);
+  constexpr int kContexts = 64;
+  std::vector<Bytes> whole;
+  for (int k = 0; k < kContexts + 2; k++) whole.push_back(peer_packet(p, inner(env, 1000)));
+  const size_t end = whole[0].size() - 20;
+  for (int k = 0; k < kContexts; k++) env.send_black(piece(whole[size_t(k)], 0, 512, true));
+  env.send_black(piece(whole[0], 256, 768, true));
+  env.send_black(piece(whole[kContexts], 0, 512, true));
+  env.send_black(piece(whole[kContexts + 1], 0, 512, true));
+  for (int k = 2; k < kContexts + 2; k++) env.send_black(piece(whole[size_t(k)], 512, end, false));
+  env.send_black(piece(whole[0], 512, end, false));
+  env.send_black(piece(whole[1], 512, end, false));
+  expire(env, timer);
+
+  expect_counters(env, "with every context taken",
+                  {{al::kRasOverlap, 1},
+                   {al::kRasPoisoned, 1},
+                   {al::kRasEvicted, 1},
+                   {al::kRasTimeout, 2},
+                   {al::kRasReassembled, 64},
+                   {al::kInTxPkts, 64},
+                   {al::kRasNoRoom, 0}});
+  program_timer(env, 200, 1000);
+  fill_buffer(env, p);
+  env.finish();
+}
+
+// The reassembly timeout counts from a datagram's first fragment. A datagram
+// completed before RAS_TIMEOUT ticks is delivered, and one whose last
+// fragment comes after RAS_TIMEOUT + 1 ticks and the scan is not.
+void t_ras_timeout_edge(Env& env) {
+  env.reset();
+  env.set_ras_enable(true);
+  RasTimer timer = program_timer(env, 20, 100);
+  Peer p = make_peer(env, 42, true, false);
+  const uint64_t inside = uint64_t(timer.ticks) * uint64_t(timer.prescale) - 300;
+  const uint64_t outside = timer.span() + 200;
+  auto thirds = [&](const Bytes& d) {
+    size_t end = d.size() - 20;
+    return std::vector<Bytes>{piece(d, 0, 480, true), piece(d, 480, 960, true),
+                              piece(d, 960, end, false)};
+  };
+  constexpr int kRounds = 3;
+  for (int round = 0; round < kRounds; round++) {
+    auto d = thirds(peer_packet(p, inner(env, 1400)));
+    uint64_t start = env.cycle + 20;
+    env.send_black(d[0], start);
+    env.send_black(d[1], start + inside / 2);
+    env.send_black(d[2], start + inside);
+    env.wait_sources();
+    env.run(500);
+
+    auto e = thirds(peer_packet(p, inner(env, 1400)));
+    start = env.cycle + 20;
+    env.send_black(e[0], start);
+    env.send_black(e[1], start + inside);
+    env.run_until(start + outside);
+    env.settle_inbound();
+    env.model.ras_timeout();
+    env.send_black(e[2]);
+    env.wait_sources();
+    env.run(300);
+  }
+  expire(env, timer);
+  expect_counters(env, "after the timeout rounds",
+                  {{al::kRasTimeout, 3 * kRounds}, {al::kRasReassembled, kRounds}});
+  env.finish();
+}
+
+// Each IRQ_STATUS source under every IRQ_MASK value, and W1C one bit at a time
+void t_irq_sources(Env& env) {
+  env.reset();
+  auto expect_irq = [&](uint32_t want, uint64_t settle, const char* what) {
+    env.run(settle);
+    uint32_t st = env.read(reg::kIrqStatus);
+    if (st != want) env.error("%s: IRQ_STATUS 0x%x, expected 0x%x", what, st, want);
+    for (uint32_t mask = 0; mask < 16; mask++) {
+      env.write(reg::kIrqMask, mask);
+      env.run(2);
+      if (env.irq() != ((st & mask) != 0))
+        env.error("%s: irq %d with IRQ_STATUS 0x%x and IRQ_MASK 0x%x", what, env.irq(), st, mask);
+    }
+    env.write(reg::kIrqMask, 0);
+  };
+  expect_irq(0, 0, "after reset");
+
+  // CMD_DONE from a refused DELETE, which changes nothing
+  uint32_t st = raw_command(env, cmd_word(al::kCmdDelete, false, 99));
+  if ((st >> 4 & 7) != al::kStNotValid)
+    env.error("DELETE of an invalid SA: status %u, expected NOT_VALID", st >> 4 & 7);
+  expect_irq(1, 2, "CMD_DONE");
+  env.write(reg::kIrqStatus, 0);
+  env.write(reg::kIrqStatus, 0xe);
+  expect_irq(1, 2, "CMD_DONE after writing 0 and then the other bits");
+  env.write(reg::kIrqStatus, 1);
+  expect_irq(0, 2, "CMD_DONE cleared");
+
+  // EXC_QUEUED from a packet that is not ESP
+  Peer p = make_peer(env, 3, false, false);
+  env.send_black(not_esp(env, p, 100));
+  env.wait_sources();
+  expect_irq(2, 1000, "EXC_QUEUED");
+  env.write(reg::kIrqStatus, 2);
+  expect_irq(0, 2, "EXC_QUEUED cleared");
+
+  // SA_EXPIRED, with its report
+  install(env, false, 4, make_cfg(env, false, false, false, kDfCopy, 1500, 64, kSeq32Max));
+  env.send_red(inner(env, 100), 4);
+  env.send_red(inner(env, 100), 4);
+  env.wait_sources();
+  expect_irq(8 | 2, 2000, "SA_EXPIRED");
+  env.write(reg::kIrqStatus, 2);
+  expect_irq(8, 2, "SA_EXPIRED after clearing EXC_QUEUED");
+  env.write(reg::kIrqStatus, 8);
+  expect_irq(0, 2, "SA_EXPIRED cleared");
+
+  // EXC_LOST from a burst of reports with the exception port held
+  env.exc_out.gate.hold_off = true;
+  for (int n = 0; n < 90; n++) env.send_black(not_esp(env, p, env.rng.range(60, 300)));
+  env.wait_sources();
+  expect_irq(4 | 2, 2000, "EXC_LOST");
+  env.write(reg::kIrqStatus, 4);
+  expect_irq(2, 2, "EXC_QUEUED after clearing EXC_LOST");
+  env.write(reg::kIrqStatus, 2);
+  expect_irq(0, 2, "EXC_LOST and EXC_QUEUED cleared");
+  env.exc_out.gate.hold_off = false;
+  env.finish();
+  if (env.final_counters[al::kExcLost] == 0) env.error("no exception report was lost");
+}
+
+// APB details: pstrb and address bits 1:0 ignored, bits outside fields,
+// writes to read-only registers, reserved counters, and a statistics read
+// as the first access after reset
+void t_apb_rules(Env& env) {
+  env.reset_assert();
+  env.run(8);
+  env.reset_release();
+  bool err = false;
+  uint32_t first = env.read(uint16_t(reg::kStats + 8 * al::kOutRxPkts), &err);
+  if (first != 0 || err) env.error("statistics read after reset gave 0x%x, pslverr %d", first, err);
+  env.wait_init();
+
+  env.apb_strobe = 0;
+  env.write(reg::kRasTimeout, 0x1357);
+  env.apb_strobe = 0x1;
+  env.write(reg::kSaSpi, 0xa5a5c3c3);
+  env.apb_strobe = 0xf;
+  if (env.read(reg::kRasTimeout) != 0x1357 || env.read(reg::kSaSpi) != 0xa5a5c3c3)
+    env.error("a write with pstrb below 0xf was not a whole-word write");
+
+  for (uint16_t addr : {0x001, 0x002, 0x003}) {
+    uint32_t v = env.read(addr, &err);
+    if (v != reg::kIdValue || err)
+      env.error("read of 0x%03x gave 0x%08x, pslverr %d", addr, v, err);
+  }
+  env.write(reg::kRasPrescale + 3, 0x0246);
+  if (env.read(reg::kRasPrescale) != 0x0246) env.error("write to RAS_PRESCALE + 3 was lost");
+
+  struct Field {
+    uint16_t addr;
+    uint32_t mask;
+  };
+  const Field fields[] = {{reg::kCtrl, 0x1},          {reg::kIrqMask, 0xf},
+                          {reg::kRasTimeout, 0xffff}, {reg::kRasPrescale, 0xffff},
+                          {reg::kSaSeqHi, 0xffffffff},
+                          {uint16_t(reg::kSaKey0 + 28), 0xffffffff}};
+  for (const Field& f : fields) {
+    env.write(f.addr, 0xffffffff, &err);
+    uint32_t v = env.read(f.addr);
+    if (err || v != f.mask)
+      env.error("0x%03x reads 0x%08x after writing all ones (pslverr %d), expected 0x%08x", f.addr,
+                v, err, f.mask);
+  }
+  env.write(reg::kCtrl, 0);
+  env.write(reg::kIrqMask, 0);
+  env.write(reg::kRasTimeout, 1000);
+  env.write(reg::kRasPrescale, 8000);
+
+  for (uint16_t addr : {reg::kId, reg::kStatus, reg::kSaCmdStatus}) {
+    uint32_t before = env.read(addr);
+    env.write(addr, ~before, &err);
+    if (err || env.read(addr) != before)
+      env.error("write to read-only 0x%03x not ignored quietly (pslverr %d)", addr, err);
+  }
+  for (int n = 13; n <= 15; n++)
+    for (int half = 0; half < 2; half++) {
+      uint16_t addr = uint16_t(reg::kStats + 8 * n + 4 * half);
+      uint32_t v = env.read(addr, &err);
+      if (v != 0 || err)
+        env.error("reserved counter word 0x%03x read 0x%x, pslverr %d", addr, v, err);
+    }
+
+  // Writes to counters are ignored
+  install(env, false, 0, make_cfg(env, false, false, false, kDfCopy, 1500));
+  for (int n = 0; n < 3; n++) env.send_red(inner(env, 100), 0);
+  env.drain();
+  uint64_t before = env.read_counter(al::kOutRxPkts);
+  env.write(uint16_t(reg::kStats + 8 * al::kOutRxPkts), 0, &err);
+  if (err || env.read_counter(al::kOutRxPkts) != before)
+    env.error("write to OUT_RX_PKTS not ignored quietly (pslverr %d)", err);
+  uint32_t last = env.read(reg::kStatsLast, &err);
+  if (err) env.error("read of 0x%03x answered with pslverr", reg::kStatsLast);
+  (void)last;
+  env.finish();
+}
+
+// SA_EXPIRED is raised by every expired packet, also by later packets of
+// an SA that is already out of numbers and after a MODE command on it
+void t_expired_irq_each(Env& env) {
+  env.reset();
+  env.write(reg::kIrqMask, 1u << 3);
+  SaConfig c = make_cfg(env, false, false, false, kDfCopy, 1500, 64, kSeq32Max);
+  install(env, false, 2, c);
+  auto expired_packet = [&](const char* what) {
+    env.send_red(inner(env, 200), 2);
+    env.wait_sources();
+    env.run(3000);
+    uint32_t st = env.read(reg::kIrqStatus);
+    if (!(st & 8) || !env.irq())
+      env.error("%s: IRQ_STATUS 0x%x and irq %d, SA_EXPIRED not raised", what, st, env.irq());
+    env.write(reg::kIrqStatus, 0xf);
+  };
+  env.send_red(inner(env, 200), 2);
+  expired_packet("first expired packet");
+  expired_packet("second expired packet");
+  SaConfig m = c;
+  m.mode = al::mode_word(false, false, false, kDfClear, 90, 9198);
+  expect_status(env, env.command(al::kCmdMode, false, 2, m), al::kStOk, "MODE on an expired SA");
+  expired_packet("expired packet after MODE");
+  env.finish();
+}
+
+// SA_MODE keeps only its fields, and a mode word with the other bits set
+// installs as its fields say
+void t_sa_mode_fields(Env& env) {
+  env.reset();
+  constexpr uint32_t kModeFields = 0x3fffff1f;
+  env.write(reg::kSaMode, 0xffffffff);
+  uint32_t v = env.read(reg::kSaMode);
+  if (v != kModeFields)
+    env.error("SA_MODE reads 0x%08x after writing all ones, expected 0x%08x", v, kModeFields);
+  SaConfig c = make_cfg(env, true, false, false, kDfClear, 1024, 99);
+  c.mode |= ~kModeFields;
+  install(env, false, 1, c);
+  for (int n = 0; n < 6; n++) env.send_red(inner(env, env.rng.range(20, 3000)), 1);
+  env.finish();
+}
+
+// DELETE with packets of the SA in flight, each way
+void t_delete_in_flight(Env& env) {
+  env.reset();
+  random_flow(env, 1.0, 0.7, false);
+  install(env, false, 2, make_cfg(env, true, false, false, kDfCopy, 1500));
+  for (int n = 0; n < 30; n++) env.send_red(inner(env, env.rng.range(20, 1400)), 2);
+  while (env.red_in.packets_done < 10) env.tick();
+  SaConfig none;
+  expect_status(env, env.command(al::kCmdDelete, false, 2, none), al::kStOk,
+                "outbound DELETE under traffic");
+
+  // Two jumbo packets held behind red out when their SA goes, so the second
+  // waits between lookup and acceptance. We send nothing behind them,
+  // because a packet not yet looked up would count DEC_NO_SA with a report
+  // that the scoreboard cannot foresee.
+  Peer p = make_peer(env, 5, false, false);
+  env.red_out.gate.hold_off = true;
+  env.send_black(peer_packet(p, inner(env, kJumboInner)));
+  env.send_black(peer_packet(p, inner(env, kJumboInner)));
+  env.wait_sources();
+  env.run(2000);
+  expect_status(env, env.command(al::kCmdDelete, true, 5, none), al::kStOk,
+                "inbound DELETE with packets held");
+  env.red_out.gate.hold_off = false;
+  for (int n = 0; n < 3; n++) env.send_black(peer_packet(p, inner(env, 300)));
+  env.finish();
+  env.note("DEC_STALE %llu of the two held packets",
+           static_cast<unsigned long long>(env.final_counters[al::kDecStale]));
+}
+
+// Reports of one unit leave in the order of their packets
+void t_exc_order(Env& env) {
+  env.reset();
+  install(env, false, 0, make_cfg(env, false, false, false, kDfSet, 1500));
+  install(env, false, 1, make_cfg(env, false, false, false, kDfCopy, 1500, 64, kSeq32Max - 3));
+  Peer p = make_peer(env, 2, false, false);
+  Peer ghost;
+  ghost.cfg = make_cfg(env, true, false, false, kDfCopy, 1500);
+  uint64_t at = env.cycle + 50;
+  for (int n = 0; n < 24; n++) {
+    at += 400;
+    if (n % 2)
+      env.send_red(inner(env, 100 + n), 1, at);
+    else
+      env.send_red(inner(env, 3000 + n), 0, at);
+    if (n % 2)
+      env.send_black(peer_packet(ghost, inner(env, 60 + n)), at);
+    else
+      env.send_black(not_esp(env, p, 60 + n), at);
+  }
+  env.finish();
+
+  auto unit = [](const Bytes& r) {
+    int reason = r.empty() ? -1 : r[0];
+    return reason == al::kOutDf || reason == al::kOutSaExpired ? 0
+           : reason == al::kRasNotEsp                          ? 1
+           : reason == al::kDecNoSa                            ? 2
+                                                               : 3;
+  };
+  if (env.final_counters[al::kExcLost] != 0) env.error("reports lost with the port always ready");
+  for (int u = 0; u < 3; u++) {
+    std::vector<Bytes> seen, want;
+    for (const Bytes& r : env.exc_seen)
+      if (unit(r) == u) seen.push_back(r);
+    for (const Bytes& r : env.exc_expected)
+      if (unit(r) == u) want.push_back(r);
+    if (seen != want)
+      env.error("reports of unit %d left out of packet order (%zu seen, %zu expected)", u,
+                seen.size(), want.size());
+  }
+}
+
+// Completed datagrams that cannot leave keep their pages, so a fragment that
+// needs pages stalls black in instead of evicting a datagram or dropping
+void t_ras_full_stall(Env& env) {
+  env.reset();
+  env.budget = 4000000;
+  env.set_ras_enable(true);
+  program_timer(env, 200, 1000);
+  Peer p = make_peer(env, 44, true, false);
+  env.red_out.gate.hold_off = true;
+  constexpr int kDatagrams = 18;
+  for (int k = 0; k < kDatagrams; k++)
+    for (const Bytes& f : al::Model::fragment(peer_packet(p, inner(env, kJumboInner)), 1500))
+      env.send_black(f);
+  env.run(20000);
+  if (env.black_in.idle())
+    env.error("black in took %d jumbo datagrams with red out held, more than 512 pages hold",
+              kDatagrams);
+  env.red_out.gate.hold_off = false;
+  env.wait_sources();
+  env.drain();
+  if (env.red_delivered != kDatagrams)
+    env.error("%llu of %d datagrams delivered", static_cast<unsigned long long>(env.red_delivered),
+              kDatagrams);
+  expect_counters(env, "after the stall", {{al::kRasEvicted, 0}, {al::kRasNoRoom, 0}});
+  fill_buffer(env, p);
+  env.finish();
+}
+
+// Pre-fragmentation of inner fragments whose offsets pass 8,191 units
+void t_prefrag_offset_wrap(Env& env) {
+  env.reset();
+  install(env, false, 3, make_cfg(env, false, false, true, kDfClear, 1024));
+  install(env, false, 4, make_cfg(env, true, true, true, kDfCopy, 9198));
+  env.send_red(as_fragment(inner(env, 3000), 8100, true), 3);
+  env.send_red(as_fragment(inner(env, 2000), 8150, false), 3);
+  env.send_red(as_fragment(inner(env, 1500), 8191, true), 3);
+  env.send_red(as_fragment(inner(env, 9198), 8000, false), 4);
+  env.send_red(inner(env, 9198), 4);
+  env.finish();
+}
+
+// Identification wraps at 2^16 after 65,536 ESP packets of one SA
+void t_ident_wrap(Env& env) {
+  env.reset();
+  env.budget = 20000000;
+  install(env, false, 6, make_cfg(env, false, false, false, kDfClear, 1500));
+  constexpr int kPackets = 65536 + 40;
+  for (int n = 0; n < kPackets; n++) env.send_red(inner(env, 20 + n % 16), 6);
+  env.finish();
+}
+
+// ---------------------------------------------------------------------------
 // Power control
 
 constexpr uint32_t kForceAll = 0x1ff;
@@ -2152,6 +2999,24 @@ const std::map<std::string, TestFn>& test_table() {
       {"ras_toggle", t_ras_toggle},
       {"ras_replay_merge", t_ras_replay_merge},
       {"ras_reset", t_ras_reset},
+      {"red_checks", t_red_checks},
+      {"stream_limits", t_stream_limits},
+      {"esn_limits", t_esn_limits},
+      {"expired_irq_each", t_expired_irq_each},
+      {"replay_edges", t_replay_edges},
+      {"dec_check_order", t_dec_check_order},
+      {"cmd_rules", t_cmd_rules},
+      {"sa_all", t_sa_all},
+      {"ras_contexts", t_ras_contexts},
+      {"ras_timeout_edge", t_ras_timeout_edge},
+      {"ras_full_stall", t_ras_full_stall},
+      {"irq_sources", t_irq_sources},
+      {"exc_order", t_exc_order},
+      {"apb_rules", t_apb_rules},
+      {"sa_mode_fields", t_sa_mode_fields},
+      {"delete_in_flight", t_delete_in_flight},
+      {"prefrag_offset_wrap", t_prefrag_offset_wrap},
+      {"ident_wrap", t_ident_wrap},
       {"pwr_registers", t_pwr_registers},
       {"pwr_load10", t_pwr_load10},
       {"pwr_wake", t_pwr_wake},
