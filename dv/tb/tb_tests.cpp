@@ -2332,6 +2332,40 @@ void t_sa_all(Env& env) {
   env.finish();
 }
 
+// 256 inbound SAs whose SPIs differ only in a few bits, so that they crowd
+// the hashed lookup, each found again by its own packet
+void t_sa_spi_patterns(Env& env) {
+  env.reset();
+  env.budget = 8000000;
+  random_flow(env, 0.9, 0.8, false);
+  const std::function<uint32_t(uint32_t)> patterns[] = {
+      [](uint32_t i) { return i + 1; },
+      [](uint32_t i) { return (i + 1) << 24; },
+      [](uint32_t i) { return 0x10000u * (i + 1); },
+      [](uint32_t i) { return 0x5a5a0000u | (i << 8) | i; },
+  };
+  SaConfig none;
+  for (const auto& spi_of : patterns) {
+    std::vector<Peer> peers(al::kNumSa);
+    for (int i = 0; i < al::kNumSa; i++) {
+      peers[size_t(i)].index = i;
+      peers[size_t(i)].cfg = make_cfg(env, i & 1, false, false, kDfCopy, 1500, 64, 0);
+      peers[size_t(i)].cfg.spi = spi_of(uint32_t(i));
+      install(env, true, i, peers[size_t(i)].cfg);
+    }
+    std::vector<int> order(al::kNumSa);
+    for (int i = 0; i < al::kNumSa; i++) order[size_t(i)] = i;
+    std::shuffle(order.begin(), order.end(), env.rng.gen);
+    for (int i : order)
+      env.send_black(peer_packet(peers[size_t(i)], inner(env, env.rng.range(20, 300))));
+    env.drain();
+    for (int i = 0; i < al::kNumSa; i++)
+      expect_status(env, env.command(al::kCmdDelete, true, uint8_t(i), none), al::kStOk,
+                    "inbound DELETE");
+  }
+  env.finish();
+}
+
 // All 64 reassembly contexts taken: a new datagram evicts the oldest open
 // or poisoned one, and later fragments of an evicted datagram start over
 void t_ras_contexts(Env& env) {
@@ -3007,6 +3041,7 @@ const std::map<std::string, TestFn>& test_table() {
       {"dec_check_order", t_dec_check_order},
       {"cmd_rules", t_cmd_rules},
       {"sa_all", t_sa_all},
+      {"sa_spi_patterns", t_sa_spi_patterns},
       {"ras_contexts", t_ras_contexts},
       {"ras_timeout_edge", t_ras_timeout_edge},
       {"ras_full_stall", t_ras_full_stall},
