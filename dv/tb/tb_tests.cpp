@@ -2650,6 +2650,91 @@ void t_delete_in_flight(Env& env) {
            static_cast<unsigned long long>(env.final_counters[al::kDecStale]));
 }
 
+// CMD_DONE seen at irq and through APB in the same cycle, and a W1C in the
+// cycle of the event that sets it leaves the bit set. Every domain is kept
+// running so that identical commands take the same time. Cycles are counted
+// from the access phase of the SA_CMD write.
+void t_irq_clear_race(Env& env) {
+  env.reset();
+  env.write(reg::kPwrForce, 0x1ff);
+  env.run(100);
+  const uint32_t refused = cmd_word(al::kCmdDelete, false, 77);
+  constexpr int kMostGap = 200;
+  auto wait_done = [&]() {
+    for (int i = 0; env.read(reg::kSaCmdStatus) & 1; i++)
+      if (i > 1000) env.fatal("DELETE of an invalid SA never completed");
+    env.run(20);
+  };
+  auto clean = [&]() {
+    env.write(reg::kIrqStatus, 1);
+    env.run(20);
+  };
+
+  // First cycle with irq high
+  env.write(reg::kIrqMask, 1);
+  env.write(reg::kSaCmd, refused);
+  int irq_at = 1;
+  while (!env.irq() && irq_at < kMostGap) {
+    env.tick();
+    irq_at++;
+  }
+  wait_done();
+  clean();
+  env.write(reg::kIrqMask, 0);
+
+  // An access started `gap` cycles after the SA_CMD write returns has its
+  // access phase in cycle 2 + gap
+  auto read_after = [&](int gap) {
+    env.write(reg::kSaCmd, refused);
+    env.run(uint64_t(gap));
+    uint32_t seen = env.read(reg::kIrqStatus) & 1;
+    wait_done();
+    clean();
+    return seen;
+  };
+  auto clear_after = [&](int gap) {
+    env.write(reg::kSaCmd, refused);
+    env.run(uint64_t(gap));
+    env.write(reg::kIrqStatus, 1);
+    wait_done();
+    uint32_t left = env.read(reg::kIrqStatus) & 1;
+    clean();
+    return left;
+  };
+  int read_at = -1;
+  for (int gap = 0; gap <= kMostGap && read_at < 0; gap++)
+    if (read_after(gap)) read_at = 2 + gap;
+  if (read_at > 2 && (read_after(read_at - 3) || !read_after(read_at - 2)))
+    env.error("CMD_DONE of identical commands is not set in the same cycle each time");
+  env.note("CMD_DONE raises irq in cycle %d and is first read in cycle %d", irq_at, read_at);
+  if (read_at != irq_at)
+    env.error("irq high from cycle %d but IRQ_STATUS.CMD_DONE first read as set in cycle %d",
+              irq_at, read_at);
+
+  // The event is in the cycle before irq rises
+  const int event = irq_at - 1;
+  struct Case {
+    int access;
+    uint32_t want;
+    const char* what;
+  };
+  const Case cases[] = {{event - 1, 1, "one cycle before the event"},
+                        {event, 1, "in the cycle of the event"},
+                        {event + 1, 0, "one cycle after the event"}};
+  for (const Case& c : cases) {
+    if (c.access < 2) {
+      env.note("no W1C %s, which would come before the SA_CMD write ends", c.what);
+      continue;
+    }
+    uint32_t left = clear_after(c.access - 2);
+    if (left != c.want)
+      env.error("W1C of CMD_DONE %s (cycle %d) left the bit %s", c.what, c.access,
+                left ? "set" : "clear");
+  }
+  env.write(reg::kPwrForce, 0);
+  env.finish();
+}
+
 // Reports of one unit leave in the order of their packets
 void t_exc_order(Env& env) {
   env.reset();
@@ -3046,6 +3131,7 @@ const std::map<std::string, TestFn>& test_table() {
       {"ras_timeout_edge", t_ras_timeout_edge},
       {"ras_full_stall", t_ras_full_stall},
       {"irq_sources", t_irq_sources},
+      {"irq_clear_race", t_irq_clear_race},
       {"exc_order", t_exc_order},
       {"apb_rules", t_apb_rules},
       {"sa_mode_fields", t_sa_mode_fields},
