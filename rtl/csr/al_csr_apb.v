@@ -1,7 +1,9 @@
 // APB4 register file, SA shadow registers, command interface and interrupt
 //
 // The address is decoded in the setup phase, and prdata and pslverr come
-// from flops in the access phase. A statistics read takes one wait state, in
+// from flops in the access phase. Registers that events change (STATUS,
+// IRQ_STATUS, SA_CMD_STATUS, PWR_EN) are selected in the setup phase and read
+// live in the access phase. A statistics read takes one wait state, in
 // which the counter picked by the registered index is copied into the read
 // register, so paddr never reaches the 48-to-1 counter mux. A low-word read
 // latches the high word of the same counter for the next high-word read. An
@@ -77,6 +79,21 @@ module al_csr_apb (
   localparam STAT_INDEX_LSB = 3;
   localparam [AL_APB_ADDR_W-1:0] REG_PWR_HYST_LAST = AL_REG_PWR_HYST_BASE + 4 * (AL_PWR_DOMAINS - 1);
   localparam [HYST_SEL_W-1:0] HYST_SEL_BASE = AL_REG_PWR_HYST_BASE[WORD_LSB+:HYST_SEL_W];
+
+  // Registers read live in the access phase
+  localparam LIVE_W = 4;
+  localparam LIVE_STATUS = 0;
+  localparam LIVE_IRQ = 1;
+  localparam LIVE_CMD = 2;
+  localparam LIVE_PWR = 3;
+
+  // SA_MODE bits that hold a field
+  localparam [WORD_W-1:0] MODE_FIELDS = ({{(WORD_W - AL_MODE_MTU_W) {1'b0}}, {AL_MODE_MTU_W{1'b1}}} << AL_MODE_MTU_LSB)
+      | ({{(WORD_W - AL_MODE_TTL_W) {1'b0}}, {AL_MODE_TTL_W{1'b1}}} << AL_MODE_TTL_LSB)
+      | ({{(WORD_W - AL_MODE_DF_W) {1'b0}}, {AL_MODE_DF_W{1'b1}}} << AL_MODE_DF_LSB)
+      | ({{(WORD_W - 1) {1'b0}}, 1'b1} << AL_MODE_PREFRAG)
+      | ({{(WORD_W - 1) {1'b0}}, 1'b1} << AL_MODE_ESN)
+      | ({{(WORD_W - 1) {1'b0}}, 1'b1} << AL_MODE_AES256);
 
   input wire clk;
   input wire rst_n;
@@ -181,6 +198,7 @@ module al_csr_apb (
   reg [AL_STAT_ID_W-1:0] stat_index_q;
   reg stat_high_q;
   reg [WORD_W-1:0] stat_hold_q;
+  reg [LIVE_W-1:0] rd_live_q;
 
   // Address decode
   wire in_key = (word_addr[AL_APB_ADDR_W-1:KEY_REGION_LSB] == KEY_REGION);
@@ -197,6 +215,11 @@ module al_csr_apb (
       || (word_addr == AL_REG_SA_MODE) || (word_addr == AL_REG_SA_SEQ_LO)
       || (word_addr == AL_REG_SA_SEQ_HI);
   wire is_cmd = (word_addr == AL_REG_SA_CMD);
+  wire [LIVE_W-1:0] rd_live;
+  assign rd_live[LIVE_STATUS] = !pwrite && (word_addr == AL_REG_STATUS);
+  assign rd_live[LIVE_IRQ] = !pwrite && (word_addr == AL_REG_IRQ_STATUS);
+  assign rd_live[LIVE_CMD] = !pwrite && (word_addr == AL_REG_SA_CMD_STATUS);
+  assign rd_live[LIVE_PWR] = !pwrite && (word_addr == AL_REG_PWR_EN);
 
   assign csr_stat_rd_index = stat_index_q;
 
@@ -218,11 +241,7 @@ module al_csr_apb (
       case (word_addr)
         AL_REG_ID: rd_value = AL_ID_VALUE;
         AL_REG_CTRL: rd_value[AL_CTRL_RAS_EN] = ras_enable_q;
-        AL_REG_STATUS: begin
-          rd_value[AL_STATUS_INIT_DONE] = init_done_q;
-          rd_value[AL_STATUS_CMD_BUSY]  = cmd_busy_q;
-        end
-        AL_REG_IRQ_STATUS: rd_value[AL_IRQ_W-1:0] = irq_status_q;
+        AL_REG_STATUS, AL_REG_IRQ_STATUS, AL_REG_SA_CMD_STATUS, AL_REG_PWR_EN: rd_listed = 1'b1;
         AL_REG_IRQ_MASK: rd_value[AL_IRQ_W-1:0] = irq_mask_q;
         AL_REG_RAS_TIMEOUT: rd_value[AL_TIMER_W-1:0] = ras_timeout_q;
         AL_REG_RAS_PRESCALE: rd_value[AL_TIMER_W-1:0] = ras_prescale_q;
@@ -234,18 +253,9 @@ module al_csr_apb (
         AL_REG_SA_SEQ_LO: rd_value = seq_lo_q;
         AL_REG_SA_SEQ_HI: rd_value = seq_hi_q;
         AL_REG_SA_CMD: rd_value = {WORD_W{1'b0}};
-        AL_REG_SA_CMD_STATUS: begin
-          rd_value[AL_SA_CMDST_BUSY_BIT] = cmd_busy_q;
-          rd_value[AL_SA_CMDST_DONE_BIT] = cmd_done_q;
-          rd_value[AL_SA_CMDST_CODE_LSB+:AL_CMDST_W] = cmd_code_q;
-        end
         AL_REG_PWR_FORCE: begin
           rd_value[AL_PWR_DOMAINS-1:0] = pwr_force_q;
           rd_value[AL_PWR_FORCE_LANES] = lane_force_q;
-        end
-        AL_REG_PWR_EN: begin
-          rd_value[AL_PWR_DOMAINS-1:0] = pwr_en;
-          rd_value[AL_PWR_EN_LANES_LSB+:AL_LANES] = gcm_lane_en;
         end
         AL_REG_PWR_LANE_HYST: rd_value[AL_LANE_HYST_W-1:0] = lane_hyst_q;
         default: rd_listed = 1'b0;
@@ -263,8 +273,10 @@ module al_csr_apb (
       stat_index_q <= {AL_STAT_ID_W{1'b0}};
       stat_high_q <= 1'b0;
       stat_hold_q <= {WORD_W{1'b0}};
+      rd_live_q <= {LIVE_W{1'b0}};
     end else if (apb_capture) begin
       rdata_q <= pwrite ? {WORD_W{1'b0}} : rd_value;
+      rd_live_q <= rd_live;
       rd_error_q <= !rd_listed;
       write_guarded_q <= pwrite && (in_shadow || is_cmd);
       stat_index_q <= stat_index;
@@ -290,7 +302,30 @@ module al_csr_apb (
 
   wire write_refused = write_guarded_q && cmd_busy_q;
 
-  assign prdata  = rdata_q;
+  // Live registers in the access phase
+  reg [WORD_W-1:0] live_value;
+
+  always @(*) begin
+    live_value = {WORD_W{1'b0}};
+    if (rd_live_q[LIVE_STATUS]) begin
+      live_value[AL_STATUS_INIT_DONE] = init_done_q;
+      live_value[AL_STATUS_CMD_BUSY]  = cmd_busy_q;
+    end
+    if (rd_live_q[LIVE_IRQ]) begin
+      live_value[AL_IRQ_W-1:0] = irq_status_q;
+    end
+    if (rd_live_q[LIVE_CMD]) begin
+      live_value[AL_SA_CMDST_BUSY_BIT] = cmd_busy_q;
+      live_value[AL_SA_CMDST_DONE_BIT] = cmd_done_q;
+      live_value[AL_SA_CMDST_CODE_LSB+:AL_CMDST_W] = cmd_code_q;
+    end
+    if (rd_live_q[LIVE_PWR]) begin
+      live_value[AL_PWR_DOMAINS-1:0] = pwr_en;
+      live_value[AL_PWR_EN_LANES_LSB+:AL_LANES] = gcm_lane_en;
+    end
+  end
+
+  assign prdata  = rdata_q | live_value;
   assign pready  = apb_ready;
   assign pslverr = apb_access && (rd_error_q || write_refused);
 
@@ -374,7 +409,7 @@ module al_csr_apb (
         AL_REG_SA_SPI: spi_q <= pwdata;
         AL_REG_SA_TUN_SRC: tun_src_q <= pwdata;
         AL_REG_SA_TUN_DST: tun_dst_q <= pwdata;
-        AL_REG_SA_MODE: mode_q <= pwdata;
+        AL_REG_SA_MODE: mode_q <= pwdata & MODE_FIELDS;
         AL_REG_SA_SEQ_LO: seq_lo_q <= pwdata;
         AL_REG_SA_SEQ_HI: seq_hi_q <= pwdata;
         default: begin

@@ -380,7 +380,7 @@ module al_sad_out (
       spent_q <= {AL_NUM_SA{1'b0}};
       expired_pulse_q <= 1'b0;
     end else begin
-      expired_pulse_q <= reserving && (status_now == AL_OFST_EXPIRED) && !expired_q[index_q];
+      expired_pulse_q <= reserving && (status_now == AL_OFST_EXPIRED);
       if (mnt_clear) begin
         expired_q[mnt_row] <= 1'b0;
         spent_q[mnt_row]   <= 1'b0;

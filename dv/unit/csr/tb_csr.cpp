@@ -32,6 +32,7 @@ constexpr uint32_t kRegSpi = 0x064;
 constexpr uint32_t kRegTunSrc = 0x068;
 constexpr uint32_t kRegTunDst = 0x06C;
 constexpr uint32_t kRegMode = 0x070;
+constexpr uint32_t kModeFields = 0x3fffff1f;
 constexpr uint32_t kRegSeqLo = 0x074;
 constexpr uint32_t kRegSeqHi = 0x078;
 constexpr uint32_t kRegCmd = 0x07C;
@@ -435,6 +436,8 @@ class Env {
       if (!((t.pwr_en >> d) & 1)) gated_[size_t(d)]++;
     pre_edge_pwr_en_ = t.pwr_en;
     pre_edge_lane_en_ = t.gcm_lane_en;
+    pre_edge_prdata_ = t.prdata;
+    pre_edge_pslverr_ = t.pslverr;
     Verilated::defaultContextp()->timeInc(5);
     t.clk = 1;
     t.eval();
@@ -460,8 +463,6 @@ class Env {
     t.paddr = addr;
     t.pwdata = data;
     tick();
-    setup_pwr_en = pre_edge_pwr_en_;
-    setup_lane_en = pre_edge_lane_en_;
     t.penable = 1;
     t.eval();
     int waits = 0;
@@ -478,9 +479,13 @@ class Env {
                     waits, expected);
       fail(m);
     }
-    uint32_t rdata = t.prdata;
-    bool err = t.pslverr;
+    // prdata and pslverr as the edge that ends the access phase sees them,
+    // with this cycle's inputs driven
     tick();
+    uint32_t rdata = pre_edge_prdata_;
+    bool err = pre_edge_pslverr_;
+    access_pwr_en = pre_edge_pwr_en_;
+    access_lane_en = pre_edge_lane_en_;
     t.psel = 0;
     t.penable = 0;
     t.pwrite = 0;
@@ -559,8 +564,8 @@ class Env {
   bool power_on = true;
   double power_rate = 0.02;
   uint32_t check_mask = 0xff;
-  uint32_t setup_pwr_en = 0;
-  uint32_t setup_lane_en = 0;
+  uint32_t access_pwr_en = 0;
+  uint32_t access_lane_en = 0;
   PowerModel pwr_;
   std::array<uint64_t, kDomains> gated_{};
 
@@ -827,6 +832,8 @@ class Env {
   bool init_done_ = false;
   uint32_t pre_edge_pwr_en_ = 0;
   uint32_t pre_edge_lane_en_ = 0;
+  uint32_t pre_edge_prdata_ = 0;
+  bool pre_edge_pslverr_ = false;
 };
 
 // Compare reports received against the ones sent, by tag, ignoring bytes past tkeep
@@ -898,7 +905,8 @@ bool test_registers(Env& env) {
     shadow.push_back(v);
     env.write(a, v);
   }
-  for (uint32_t a = kRegKey0, i = 0; a <= kRegSeqHi; a += 4, i++) env.check_reg(a, shadow[i], "shadow register");
+  for (uint32_t a = kRegKey0, i = 0; a <= kRegSeqHi; a += 4, i++)
+    env.check_reg(a, a == kRegMode ? shadow[i] & kModeFields : shadow[i], "shadow register");
 
   // Read-only registers ignore writes without error
   env.write(kRegId, 0);
@@ -993,7 +1001,7 @@ bool test_commands(Env& env) {
     env.expect(env.commands_seen == before + 1, "command not sent once");
     env.expect(env.last_cmd_op == op && env.last_cmd_dir == dir && env.last_cmd_index == index,
                "command operation, direction or index");
-    env.expect(env.last_cmd_spi == spi && env.last_cmd_mode == mode, "command SPI or mode");
+    env.expect(env.last_cmd_spi == spi && env.last_cmd_mode == (mode & kModeFields), "command SPI or mode");
     env.expect(env.last_cmd_seq == ((uint64_t(seq_hi) << 32) | seq_lo), "command sequence number");
     for (int i = 0; i < 8; i++) {
       uint32_t expected = (i >= 4 && !aes256) ? 0 : key[i];
@@ -1453,11 +1461,11 @@ bool test_power_registers(Env& env) {
   env.write(kRegPwrLaneHyst, kLaneHystReset);
   for (int d = 0; d < kDomains; d++) env.write(kRegPwrHyst0 + 4 * d, int(rng() % 4));
 
-  // PWR_EN shows the domain and lane enables of the setup cycle
+  // PWR_EN shows the domain and lane enables of the access cycle
   env.power_rate = 0.2;
   for (int i = 0; i < 300; i++) {
     uint32_t v = env.read(kRegPwrEn);
-    uint32_t expected = env.setup_pwr_en | (env.setup_lane_en << 8);
+    uint32_t expected = env.access_pwr_en | (env.access_lane_en << 8);
     if (v != expected) {
       char m[96];
       std::snprintf(m, sizeof m, "PWR_EN = 0x%04x, expected 0x%04x", v, expected);

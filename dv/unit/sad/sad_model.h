@@ -101,7 +101,6 @@ struct FetchResult {
   Sa sa;
   uint64_t seq;
   uint16_t ident;
-  bool first_expiry;
 };
 
 struct Check {
@@ -184,7 +183,7 @@ class Model {
   FetchResult fetch(int index, int len, bool ihl5, bool df) {
     Sa &sa = out[index];
     const int count = pieces_needed(sa.mode, len, ihl5, df);
-    FetchResult r{FS_OK, count, sa, sa.seq, sa.ident, false};
+    FetchResult r{FS_OK, count, sa, sa.seq, sa.ident};
     if (!sa.valid) {
       r.status = FS_INVALID;
       return r;
@@ -193,7 +192,6 @@ class Model {
     u128 limit = mode_esn(sa.mode) ? u128(UINT64_MAX) : u128(UINT32_MAX);
     if (sa.expired || sa.spent || last > limit) {
       r.status = FS_EXPIRED;
-      r.first_expiry = !sa.expired;
       sa.expired = true;
       return r;
     }

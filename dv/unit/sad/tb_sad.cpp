@@ -379,7 +379,7 @@ class Bench {
     // Fetch
     if (dut_->enc_ofetch_valid && dut_->sad_ofetch_ready) {
       fetch_expect_ = model.fetch(fetch_index_, fetch_len_, fetch_ihl5_, fetch_df_);
-      if (fetch_expect_.first_expiry) expired_expected++;
+      if (fetch_expect_.status == FS_EXPIRED) expired_expected++;
       fetch_start_ = cycle;
       fetches++;
       taken_fetch_ = true;
