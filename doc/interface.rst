@@ -334,7 +334,8 @@ seen at the ports are these:
 - A datagram that is older than RAS_TIMEOUT ticks of RAS_PRESCALE cycles is
   dropped and its fragments count in RAS_TIMEOUT. The timeout falls between
   RAS_TIMEOUT and RAS_TIMEOUT + 1 ticks after the datagram's first
-  fragment, plus up to about 100 cycles of scanning.
+  fragment, plus up to about 100 cycles of scanning. A RAS_PRESCALE of 0
+  counts as 1.
 - When a datagram is poisoned, evicted or timed out, each fragment it had
   stored counts once in RAS_POISONED, RAS_EVICTED or RAS_TIMEOUT, and its
   ingress bytes go to RAS_DROP_BYTES. A poisoned datagram that later times
