@@ -185,7 +185,11 @@ Commit (al_dec to al_sad)
 Commands (al_pwr_csr to al_sad)
    ``csr_cmd_valid`` pulses once with the shadow registers, which stay
    steady until ``sad_cmd_done`` pulses with the status. al_pwr_csr sends
-   no new command before that.
+   no new command before that. al_sad registers the pulse and every field
+   on entry and starts the command in the next cycle, so ``sad_cmd_done``
+   comes two cycles after ``csr_cmd_valid`` at the earliest (a command
+   refused as BUSY or BAD_ARG). A command whose pulse comes while
+   ``sad_init_done`` is low is answered BUSY.
 
 Ordering in al_sad
    al_sad handles one request at a time on the state of one SA. Every

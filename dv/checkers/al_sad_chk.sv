@@ -224,9 +224,11 @@ module al_sad_chk (
     !sad_init_done |-> !sad_ofetch_ready && !sad_lkp_ready && !sad_cmt_ready);
   a_init_stays :
   assert property (@(posedge clk) disable iff (!rst_n) sad_init_done |=> sad_init_done);
+  // The command is registered on entry, so its answer comes two cycles on
   a_init_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    csr_cmd_valid && !sad_init_done |=> sad_cmd_done && sad_cmd_status == STATUS_BUSY);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      csr_cmd_valid && !sad_init_done
+  ) |=> sad_cmd_done && sad_cmd_status == STATUS_BUSY);
 
   // A lookup hit names a valid SA
   a_hit_valid :

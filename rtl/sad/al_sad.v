@@ -150,6 +150,17 @@ module al_sad (
   localparam SPI_OP_W = 2;
 
   wire sad_clk;
+  reg cmd_valid_q;
+  reg [AL_CMD_OP_W-1:0] cmd_op_q;
+  reg cmd_dir_q;
+  reg [AL_SA_W-1:0] cmd_index_q;
+  reg [AL_KEY_W-1:0] cmd_key_q;
+  reg [FIELD_W-1:0] cmd_salt_q;
+  reg [FIELD_W-1:0] cmd_spi_q;
+  reg [FIELD_W-1:0] cmd_src_q;
+  reg [FIELD_W-1:0] cmd_dst_q;
+  reg [AL_MODE_W-1:0] cmd_mode_q;
+  reg [AL_SEQ_W-1:0] cmd_seq_q;
   wire cmd_busy;
   wire out_hold;
   wire in_hold;
@@ -186,7 +197,7 @@ module al_sad (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MODE_ROW_W-1:0] out_mode_rdata;
   wire [MODE_ROW_W-1:0] in_mode_rdata;
-  wire [WORD_W-1:0] in_rec_rdata;
+  wire [WORD_W-1:0] in_rec_landed;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [COUNT_W-1:0] spi_sum_count;
   wire spi_sum_dup;
@@ -220,7 +231,7 @@ module al_sad (
 
   // The accept cycles count as busy because they already select RAMs
   assign in_busy = in_lookup_busy || replay_busy;
-  assign sad_busy = cmd_busy || out_busy || in_busy || csr_cmd_valid ||
+  assign sad_busy = cmd_busy || out_busy || in_busy || csr_cmd_valid || cmd_valid_q ||
       (enc_ofetch_valid && sad_ofetch_ready) || (dec_lkp_valid && sad_lkp_ready) ||
       (dec_cmt_valid && sad_cmt_ready);
 
@@ -228,21 +239,47 @@ module al_sad (
   assign out_stop = out_hold || !pwr_sad_en;
   assign in_stop = in_hold || !pwr_sad_en;
 
+  // Command register. Every command input is registered before any use,
+  // because the direction bit alone reached the RAM addresses too late for
+  // the port budget. Commands are rare, so the extra cycle costs nothing.
+  always @(posedge sad_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else begin
+      cmd_valid_q <= csr_cmd_valid;
+    end
+  end
+
+  always @(posedge sad_clk) begin
+    if (csr_cmd_valid) begin
+      cmd_op_q <= csr_cmd_op;
+      cmd_dir_q <= csr_cmd_dir;
+      cmd_index_q <= csr_cmd_index;
+      cmd_key_q <= csr_cmd_key;
+      cmd_salt_q <= csr_cmd_salt;
+      cmd_spi_q <= csr_cmd_spi;
+      cmd_src_q <= csr_cmd_src;
+      cmd_dst_q <= csr_cmd_dst;
+      cmd_mode_q <= csr_cmd_mode;
+      cmd_seq_q <= csr_cmd_seq;
+    end
+  end
+
   // Commands and initialization
   al_sad_cmd u_cmd (
       .clk             (sad_clk),
       .rst_n           (rst_n),
-      .csr_cmd_valid   (csr_cmd_valid),
-      .csr_cmd_op      (csr_cmd_op),
-      .csr_cmd_dir     (csr_cmd_dir),
-      .csr_cmd_index   (csr_cmd_index),
-      .csr_cmd_key     (csr_cmd_key),
-      .csr_cmd_salt    (csr_cmd_salt),
-      .csr_cmd_spi     (csr_cmd_spi),
-      .csr_cmd_src     (csr_cmd_src),
-      .csr_cmd_dst     (csr_cmd_dst),
-      .csr_cmd_mode    (csr_cmd_mode),
-      .csr_cmd_seq     (csr_cmd_seq),
+      .cmd_valid       (cmd_valid_q),
+      .cmd_op          (cmd_op_q),
+      .cmd_dir         (cmd_dir_q),
+      .cmd_index       (cmd_index_q),
+      .cmd_key         (cmd_key_q),
+      .cmd_salt        (cmd_salt_q),
+      .cmd_spi         (cmd_spi_q),
+      .cmd_src         (cmd_src_q),
+      .cmd_dst         (cmd_dst_q),
+      .cmd_mode        (cmd_mode_q),
+      .cmd_seq         (cmd_seq_q),
       .sad_cmd_done    (sad_cmd_done),
       .sad_cmd_status  (sad_cmd_status),
       .sad_init_done   (sad_init_done),
@@ -281,7 +318,7 @@ module al_sad (
       .mnt_spi_way     (mnt_spi_way),
       .out_mode_rdata  (out_mode_rdata[MODE_USED_W-1:0]),
       .in_mode_rdata   (in_mode_rdata[MODE_USED_W-1:0]),
-      .in_rec_spi      (in_rec_rdata[FIELD_W-1:0]),
+      .in_rec_spi      (in_rec_landed[FIELD_W-1:0]),
       .spi_sum_count   (spi_sum_count),
       .spi_sum_dup     (spi_sum_dup),
       .spi_sum_self    (spi_sum_self),
@@ -369,7 +406,7 @@ module al_sad (
       .mnt_we            (mnt_we),
       .mnt_rec_cs        (mnt_irec_cs),
       .mnt_rec_wdata     (mnt_rec_wdata),
-      .in_rec_rdata      (in_rec_rdata)
+      .in_rec_landed     (in_rec_landed)
   );
 
   // SPI table
@@ -385,8 +422,8 @@ module al_sad (
       .mnt_spi_op      (mnt_spi_op),
       .mnt_spi_addr    (mnt_spi_addr),
       .mnt_spi_way     (mnt_spi_way),
-      .cmd_spi         (csr_cmd_spi),
-      .cmd_index       (csr_cmd_index),
+      .cmd_spi         (cmd_spi_q),
+      .cmd_index       (cmd_index_q),
       .spi_sum_count   (spi_sum_count),
       .spi_sum_dup     (spi_sum_dup),
       .spi_sum_self    (spi_sum_self),

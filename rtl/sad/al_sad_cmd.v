@@ -11,17 +11,17 @@
 module al_sad_cmd (
     clk,
     rst_n,
-    csr_cmd_valid,
-    csr_cmd_op,
-    csr_cmd_dir,
-    csr_cmd_index,
-    csr_cmd_key,
-    csr_cmd_salt,
-    csr_cmd_spi,
-    csr_cmd_src,
-    csr_cmd_dst,
-    csr_cmd_mode,
-    csr_cmd_seq,
+    cmd_valid,
+    cmd_op,
+    cmd_dir,
+    cmd_index,
+    cmd_key,
+    cmd_salt,
+    cmd_spi,
+    cmd_src,
+    cmd_dst,
+    cmd_mode,
+    cmd_seq,
     sad_cmd_done,
     sad_cmd_status,
     sad_init_done,
@@ -110,9 +110,10 @@ module al_sad_cmd (
   localparam STEP_W = 3;
   localparam RD_FIRST = 3'd0;
   localparam RD_SECOND = 3'd1;
-  localparam RD_OLD_FIRST = 3'd2;
-  localparam RD_OLD_SECOND = 3'd3;
-  localparam RD_LAST_TABLE = 3'd4;
+  localparam RD_OLD_SPI = 3'd2;
+  localparam RD_OLD_FIRST = 3'd3;
+  localparam RD_OLD_SECOND = 3'd4;
+  localparam RD_LAST_TABLE = 3'd5;
   localparam RD_LAST_PLAIN = 3'd1;
 
   // Write steps
@@ -124,17 +125,17 @@ module al_sad_cmd (
 
   input wire clk;
   input wire rst_n;
-  input wire csr_cmd_valid;
-  input wire [AL_CMD_OP_W-1:0] csr_cmd_op;
-  input wire csr_cmd_dir;
-  input wire [AL_SA_W-1:0] csr_cmd_index;
-  input wire [AL_KEY_W-1:0] csr_cmd_key;
-  input wire [FIELD_W-1:0] csr_cmd_salt;
-  input wire [FIELD_W-1:0] csr_cmd_spi;
-  input wire [FIELD_W-1:0] csr_cmd_src;
-  input wire [FIELD_W-1:0] csr_cmd_dst;
-  input wire [AL_MODE_W-1:0] csr_cmd_mode;
-  input wire [AL_SEQ_W-1:0] csr_cmd_seq;
+  input wire cmd_valid;
+  input wire [AL_CMD_OP_W-1:0] cmd_op;
+  input wire cmd_dir;
+  input wire [AL_SA_W-1:0] cmd_index;
+  input wire [AL_KEY_W-1:0] cmd_key;
+  input wire [FIELD_W-1:0] cmd_salt;
+  input wire [FIELD_W-1:0] cmd_spi;
+  input wire [FIELD_W-1:0] cmd_src;
+  input wire [FIELD_W-1:0] cmd_dst;
+  input wire [AL_MODE_W-1:0] cmd_mode;
+  input wire [AL_SEQ_W-1:0] cmd_seq;
   output wire sad_cmd_done;
   output wire [AL_CMDST_W-1:0] sad_cmd_status;
   output wire sad_init_done;
@@ -180,6 +181,7 @@ module al_sad_cmd (
   input wire [WAY_SEL_W-1:0] spi_sum_self_way;
 
   reg [STATE_W-1:0] state_q;
+  reg init_last_q;
   reg [STEP_W-1:0] step_q;
   reg [AL_SA_W-1:0] walk_q;
   reg done_q;
@@ -227,25 +229,25 @@ module al_sad_cmd (
   wire [AL_GEN_W-1:0] gen_written;
 
   // Command decode
-  assign inbound = (csr_cmd_dir == AL_DIR_IN);
-  assign op_install = (csr_cmd_op == AL_CMD_INSTALL);
-  assign op_mode = (csr_cmd_op == AL_CMD_MODE);
-  assign op_delete = (csr_cmd_op == AL_CMD_DELETE);
-  assign mtu = csr_cmd_mode[AL_MODE_MTU_LSB+:AL_MODE_MTU_W];
-  assign df_policy = csr_cmd_mode[AL_MODE_DF_LSB+:AL_MODE_DF_W];
-  assign arg_bad = (csr_cmd_op == AL_CMD_NONE) || ((op_install || op_mode) &&
+  assign inbound = (cmd_dir == AL_DIR_IN);
+  assign op_install = (cmd_op == AL_CMD_INSTALL);
+  assign op_mode = (cmd_op == AL_CMD_MODE);
+  assign op_delete = (cmd_op == AL_CMD_DELETE);
+  assign mtu = cmd_mode[AL_MODE_MTU_LSB+:AL_MODE_MTU_W];
+  assign df_policy = cmd_mode[AL_MODE_DF_LSB+:AL_MODE_DF_W];
+  assign arg_bad = (cmd_op == AL_CMD_NONE) || ((op_install || op_mode) &&
       ((mtu < AL_MTU_MIN[AL_MODE_MTU_W-1:0]) || (mtu > AL_MTU_MAX[AL_MODE_MTU_W-1:0]) ||
        (df_policy == DF_REFUSED)));
-  assign sa_valid = inbound ? in_valid_q[csr_cmd_index] : out_valid_q[csr_cmd_index];
+  assign sa_valid = inbound ? in_valid_q[cmd_index] : out_valid_q[cmd_index];
   assign use_table = inbound && (op_install || op_delete);
-  assign key_used = csr_cmd_mode[AL_MODE_AES256] ? csr_cmd_key :
-      {csr_cmd_key[AL_KEY_W-1-:HALF_KEY_W], {HALF_KEY_W{1'b0}}};
+  assign key_used = cmd_mode[AL_MODE_AES256] ? cmd_key :
+      {cmd_key[AL_KEY_W-1-:HALF_KEY_W], {HALF_KEY_W{1'b0}}};
   assign mode_rdata = inbound ? in_mode_rdata : out_mode_rdata;
   assign read_last = use_table ? RD_LAST_TABLE : RD_LAST_PLAIN;
   assign write_last = op_install ? WR_LAST_INSTALL : ((use_table && op_delete) ? WR_CLEAR : WR_STATE);
 
   al_sad_hash u_hash_new (
-      .hash_spi   (csr_cmd_spi),
+      .hash_spi   (cmd_spi),
       .hash_first (new_first),
       .hash_second(new_second)
   );
@@ -281,6 +283,16 @@ module al_sad_cmd (
     end
   end
 
+  // The command pulse is registered at the al_sad boundary, so a command
+  // seen in the first idle cycle was sent during the walk and is still BUSY.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_last_q <= 1'b1;
+    end else begin
+      init_last_q <= (state_q == S_INIT);
+    end
+  end
+
   // Command sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,14 +310,17 @@ module al_sad_cmd (
           if (walk_q == {AL_SA_W{1'b1}}) begin
             state_q <= S_IDLE;
           end
-          if (csr_cmd_valid) begin
+          if (cmd_valid) begin
             done_q   <= 1'b1;
             status_q <= AL_CMDST_BUSY;
           end
         end
         S_IDLE: begin
-          if (csr_cmd_valid) begin
-            if (arg_bad) begin
+          if (cmd_valid) begin
+            if (init_last_q) begin
+              done_q   <= 1'b1;
+              status_q <= AL_CMDST_BUSY;
+            end else if (arg_bad) begin
               done_q   <= 1'b1;
               status_q <= AL_CMDST_BAD_ARG;
             end else if (!op_install && !sa_valid) begin
@@ -371,7 +386,7 @@ module al_sad_cmd (
   // H request
   assign sad_h_valid = (state_q == S_HREQ);
   assign sad_h_key = key_used;
-  assign sad_h_aes256 = csr_cmd_mode[AL_MODE_AES256];
+  assign sad_h_aes256 = cmd_mode[AL_MODE_AES256];
 
   always @(posedge clk) begin
     if ((state_q == S_HWAIT) && gcm_h_done) begin
@@ -384,11 +399,11 @@ module al_sad_cmd (
     if (reading && (step_q == RD_SECOND)) begin
       old_mode_q <= mode_rdata[AL_MODE_W-1:0];
       old_gen_q <= mode_rdata[MODE_GEN_LSB+:AL_GEN_W];
-      old_spi_q <= in_rec_spi;
       dup_q <= spi_sum_dup;
       count_first_q <= spi_sum_count;
     end
-    if (reading && (step_q == RD_OLD_FIRST)) begin
+    if (reading && (step_q == RD_OLD_SPI)) begin
+      old_spi_q <= in_rec_spi;
       dup_q <= dup_q || spi_sum_dup;
       count_second_q <= spi_sum_count;
     end
@@ -423,9 +438,9 @@ module al_sad_cmd (
       in_valid_q  <= {AL_NUM_SA{1'b0}};
     end else if (write_done && !op_mode) begin
       if (inbound) begin
-        in_valid_q[csr_cmd_index] <= op_install;
+        in_valid_q[cmd_index] <= op_install;
       end else begin
-        out_valid_q[csr_cmd_index] <= op_install;
+        out_valid_q[cmd_index] <= op_install;
       end
     end
   end
@@ -434,7 +449,7 @@ module al_sad_cmd (
   assign in_valid_bits = in_valid_q;
 
   // Row RAM maintenance
-  assign mnt_row = (state_q == S_INIT) ? walk_q : csr_cmd_index;
+  assign mnt_row = (state_q == S_INIT) ? walk_q : cmd_index;
   assign mnt_word = reading ? SPI_WORD : step_q;
   assign mnt_we = !reading;
 
@@ -459,26 +474,26 @@ module al_sad_cmd (
       3'd3: mnt_rec_wdata = key_used[WORD_W-1:0];
       3'd4: mnt_rec_wdata = h_q[AL_BLOCK_W-1-:WORD_W];
       3'd5: mnt_rec_wdata = h_q[WORD_W-1:0];
-      3'd6: mnt_rec_wdata = {csr_cmd_salt, csr_cmd_spi};
-      default: mnt_rec_wdata = {csr_cmd_src, csr_cmd_dst};
+      3'd6: mnt_rec_wdata = {cmd_salt, cmd_spi};
+      default: mnt_rec_wdata = {cmd_src, cmd_dst};
     endcase
   end
 
   // An install bumps the generation, a mode update keeps it
-  assign mode_written = op_install ? csr_cmd_mode :
-      ((old_mode_q & ~MODE_UPDATE_MASK) | (csr_cmd_mode & MODE_UPDATE_MASK));
+  assign mode_written = op_install ? cmd_mode :
+      ((old_mode_q & ~MODE_UPDATE_MASK) | (cmd_mode & MODE_UPDATE_MASK));
   assign gen_written = op_install ? old_gen_q + 1'b1 : old_gen_q;
   assign mnt_mode_wdata = (state_q == S_INIT) ? {MODE_ROW_W{1'b0}} :
       {{(MODE_ROW_W - MODE_USED_W) {1'b0}}, gen_written, mode_written};
-  assign mnt_seq_wdata = (state_q == S_INIT) ? {AL_SEQ_W{1'b0}} : csr_cmd_seq;
+  assign mnt_seq_wdata = (state_q == S_INIT) ? {AL_SEQ_W{1'b0}} : cmd_seq;
   assign mnt_window_wdata = (state_q == S_INIT) ? {AL_REPLAY_WIN{1'b0}} :
-      ({{(AL_REPLAY_WIN - 1) {1'b0}}, 1'b1} << csr_cmd_seq[AL_SA_W-1:0]);
+      ({{(AL_REPLAY_WIN - 1) {1'b0}}, 1'b1} << cmd_seq[AL_SA_W-1:0]);
 
   // SPI table maintenance
   always @(*) begin
     mnt_spi_cs   = 1'b0;
     mnt_spi_op   = SPI_OP_READ;
-    mnt_spi_addr = csr_cmd_index;
+    mnt_spi_addr = cmd_index;
     if (state_q == S_INIT) begin
       mnt_spi_cs   = 1'b1;
       mnt_spi_op   = SPI_OP_ZERO;

@@ -4,7 +4,7 @@
 // later. On a hit it reads key, H and salt from the record RAM, one word a
 // cycle, and asks the replay block for the mode bits, the inferred sequence
 // number and the window pre-check. The response leaves when both are in,
-// normally in phase 11, and a miss answers in phase 3.
+// normally in phase 12, and a miss answers in phase 3.
 module al_sad_in (
     clk,
     rst_n,
@@ -45,7 +45,7 @@ module al_sad_in (
     mnt_we,
     mnt_rec_cs,
     mnt_rec_wdata,
-    in_rec_rdata
+    in_rec_landed
 );
 
   // Shared constants, only a few are used here
@@ -67,7 +67,7 @@ module al_sad_in (
   localparam PH_SPI_FIRST = 4'd1;
   localparam PH_FIRST_READ = 4'd3;
   localparam PH_LAST_READ = 4'd9;
-  localparam PH_RESPOND = 4'd11;
+  localparam PH_RESPOND = 4'd12;
 
   input wire clk;
   input wire rst_n;
@@ -108,7 +108,7 @@ module al_sad_in (
   input wire mnt_we;
   input wire mnt_rec_cs;
   input wire [WORD_W-1:0] mnt_rec_wdata;
-  output wire [WORD_W-1:0] in_rec_rdata;
+  output wire [WORD_W-1:0] in_rec_landed;
 
   reg [PHASE_W-1:0] phase_q;
   reg [FIELD_W-1:0] seq_low_q;
@@ -117,6 +117,7 @@ module al_sad_in (
   reg chk_pend_q;
   reg chk_got_q;
   reg [HELD_W-1:0] record_q;
+  reg [WORD_W-1:0] rec_landed_q;
 
   wire accept;
   wire miss_respond;
@@ -126,6 +127,7 @@ module al_sad_in (
   wire rec_cs;
   wire rec_we;
   wire [REC_AW-1:0] rec_addr;
+  wire [WORD_W-1:0] rec_rdata;
 
   // Request handshake
   assign sad_lkp_ready = (phase_q == PH_IDLE) && !in_hold;
@@ -205,24 +207,33 @@ module al_sad_in (
       .ram_we   (rec_we),
       .ram_addr (rec_addr),
       .ram_wdata(mnt_rec_wdata),
-      .ram_rdata(in_rec_rdata)
+      .ram_rdata(rec_rdata)
   );
 
-  // Word k arrives in phase k + 4, and only the salt half of word 6 is kept
+  // The macro output lands in a register with no enable in front. The
+  // macro delivers late in the cycle and sits far from the record flops, so
+  // an enable mux on that path missed setup. It costs one lookup cycle.
+  always @(posedge clk) begin
+    rec_landed_q <= rec_rdata;
+  end
+
+  assign in_rec_landed = rec_landed_q;
+
+  // Word k is landed in phase k + 5, and only the salt half of word 6 is kept
   genvar g;
   generate
     for (g = 0; g < SALT_WORD; g = g + 1) begin : g_word
       always @(posedge clk) begin
-        if (phase_q == g + PH_FIRST_READ + 1) begin
-          record_q[(SALT_WORD-1-g)*WORD_W+FIELD_W+:WORD_W] <= in_rec_rdata;
+        if (phase_q == g + PH_FIRST_READ + 2) begin
+          record_q[(SALT_WORD-1-g)*WORD_W+FIELD_W+:WORD_W] <= rec_landed_q;
         end
       end
     end
   endgenerate
 
   always @(posedge clk) begin
-    if (phase_q == SALT_WORD + PH_FIRST_READ + 1) begin
-      record_q[FIELD_W-1:0] <= in_rec_rdata[WORD_W-1-:FIELD_W];
+    if (phase_q == SALT_WORD + PH_FIRST_READ + 2) begin
+      record_q[FIELD_W-1:0] <= rec_landed_q[WORD_W-1-:FIELD_W];
     end
   end
 

@@ -9,7 +9,7 @@ SOURCES := $(shell sed 's|^|$(ROOT)/|' $(ROOT)/rtl/csr.f) \
            $(ROOT)/dv/unit/csr/tb_csr.cpp \
            $(ROOT)/sw/al_regs.h
 
-VFLAGS := --cc --exe --build -j 3 --assert -Wno-fatal \
+VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal \
           -I$(ROOT)/rtl/include --top-module al_pwr_csr --prefix Val_csr \
           -CFLAGS "-O2 -std=c++17 -I$(ROOT)/sw" -Mdir $(BUILD) -o Val_csr
 

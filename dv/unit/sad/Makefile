@@ -4,7 +4,7 @@ BUILD ?= $(ROOT)/build/sad
 SEED ?= 7
 CYCLES ?= 200000
 
-VERILATOR_FLAGS = --cc --exe --build -j 3 --assert -Wall -Wno-fatal \
+VERILATOR_FLAGS = --cc --exe --build -j 2 --assert -Wall -Wno-fatal \
 	-I$(ROOT)/rtl/include --top-module al_sad --prefix Val_sad \
 	-CFLAGS "-O2 -std=c++17" -Mdir $(BUILD)
 
