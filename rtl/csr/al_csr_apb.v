@@ -1,9 +1,11 @@
 // APB4 register file, SA shadow registers, command interface and interrupt
 //
-// The address is decoded in the setup phase, and prdata and pslverr come
-// from flops in the access phase. A statistics read takes one wait state, in
-// which the counter picked by the registered index is copied into the read
-// register, so paddr never reaches the 48-to-1 counter mux. A low-word read
+// The address is decoded in the setup phase, and pslverr comes from flops
+// in the access phase. prdata picks one of eight block registers by the
+// registered address, each loaded in the setup phase with the addressed word
+// of its block. A statistics read takes one wait state, in which the counter
+// picked by the registered index is copied into its own read register, so
+// paddr never reaches the 48-to-1 counter mux. A low-word read
 // latches the high word of the same counter for the next high-word read. An
 // SA command waits until the SA store's clock runs and leaves as one pulse.
 module al_csr_apb (
@@ -77,6 +79,22 @@ module al_csr_apb (
   localparam STAT_INDEX_LSB = 3;
   localparam [AL_APB_ADDR_W-1:0] REG_PWR_HYST_LAST = AL_REG_PWR_HYST_BASE + 4 * (AL_PWR_DOMAINS - 1);
   localparam [HYST_SEL_W-1:0] HYST_SEL_BASE = AL_REG_PWR_HYST_BASE[WORD_LSB+:HYST_SEL_W];
+
+  // Read image below 0x100, in blocks of eight words
+  localparam IMAGE_WORDS = 64;
+  localparam [AL_APB_ADDR_W-1:0] IMAGE_END = IMAGE_WORDS * 4;
+  localparam SLOT_W = 3;
+  localparam BLOCK_WORDS = 8;
+  localparam BLOCK_LSB = WORD_LSB + SLOT_W;
+  localparam BLOCK_SEL_W = 3;
+  localparam BLOCKS = IMAGE_WORDS / BLOCK_WORDS;
+
+  function integer word_index;
+    input [AL_APB_ADDR_W-1:0] address;
+    begin
+      word_index = {{(32 - AL_APB_ADDR_W) {1'b0}}, address} >> WORD_LSB;
+    end
+  endfunction
 
   input wire clk;
   input wire rst_n;
@@ -175,7 +193,10 @@ module al_csr_apb (
   reg [AL_SA_W-1:0] cmd_index_q;
 
   // Read path
-  reg [WORD_W-1:0] rdata_q;
+  reg plain_read_q;
+  reg [BLOCK_SEL_W-1:0] block_q;
+  wire [BLOCKS*WORD_W-1:0] block_read;
+  reg [WORD_W-1:0] stat_rdata_q;
   reg rd_error_q;
   reg write_guarded_q;
   reg [AL_STAT_ID_W-1:0] stat_index_q;
@@ -197,80 +218,121 @@ module al_csr_apb (
       || (word_addr == AL_REG_SA_MODE) || (word_addr == AL_REG_SA_SEQ_LO)
       || (word_addr == AL_REG_SA_SEQ_HI);
   wire is_cmd = (word_addr == AL_REG_SA_CMD);
+  wire in_image = (word_addr < IMAGE_END);
+  wire [SLOT_W-1:0] slot = word_addr[WORD_LSB+:SLOT_W];
 
   assign csr_stat_rd_index = stat_index_q;
 
-  // Register read mux, evaluated in the setup phase. Counters are read in
-  // the wait state instead.
-  reg [WORD_W-1:0] rd_value;
+  // Read image of the plain registers, one word for every address below
+  // IMAGE_END, zero where nothing is listed
+  reg [IMAGE_WORDS*WORD_W-1:0] image;
+  integer i;
+
+  always @(*) begin
+    image = {(IMAGE_WORDS * WORD_W) {1'b0}};
+    image[word_index(AL_REG_ID)*WORD_W+:WORD_W] = AL_ID_VALUE;
+    image[word_index(AL_REG_CTRL)*WORD_W+AL_CTRL_RAS_EN] = ras_enable_q;
+    image[word_index(AL_REG_STATUS)*WORD_W+AL_STATUS_INIT_DONE] = init_done_q;
+    image[word_index(AL_REG_STATUS)*WORD_W+AL_STATUS_CMD_BUSY] = cmd_busy_q;
+    image[word_index(AL_REG_IRQ_STATUS)*WORD_W+:AL_IRQ_W] = irq_status_q;
+    image[word_index(AL_REG_IRQ_MASK)*WORD_W+:AL_IRQ_W] = irq_mask_q;
+    image[word_index(AL_REG_RAS_TIMEOUT)*WORD_W+:AL_TIMER_W] = ras_timeout_q;
+    image[word_index(AL_REG_RAS_PRESCALE)*WORD_W+:AL_TIMER_W] = ras_prescale_q;
+    for (i = 0; i < KEY_WORDS; i = i + 1) begin
+      image[(word_index(AL_REG_SA_KEY0)+i)*WORD_W+:WORD_W] = key_q[i];
+    end
+    image[word_index(AL_REG_SA_SALT)*WORD_W+:WORD_W] = salt_q;
+    image[word_index(AL_REG_SA_SPI)*WORD_W+:WORD_W] = spi_q;
+    image[word_index(AL_REG_SA_TUN_SRC)*WORD_W+:WORD_W] = tun_src_q;
+    image[word_index(AL_REG_SA_TUN_DST)*WORD_W+:WORD_W] = tun_dst_q;
+    image[word_index(AL_REG_SA_MODE)*WORD_W+:WORD_W] = mode_q;
+    image[word_index(AL_REG_SA_SEQ_LO)*WORD_W+:WORD_W] = seq_lo_q;
+    image[word_index(AL_REG_SA_SEQ_HI)*WORD_W+:WORD_W] = seq_hi_q;
+    image[word_index(AL_REG_SA_CMD_STATUS)*WORD_W+AL_SA_CMDST_BUSY_BIT] = cmd_busy_q;
+    image[word_index(AL_REG_SA_CMD_STATUS)*WORD_W+AL_SA_CMDST_DONE_BIT] = cmd_done_q;
+    image[word_index(AL_REG_SA_CMD_STATUS)*WORD_W+AL_SA_CMDST_CODE_LSB+:AL_CMDST_W] = cmd_code_q;
+    image[word_index(AL_REG_PWR_FORCE)*WORD_W+:AL_PWR_DOMAINS] = pwr_force_q;
+    image[word_index(AL_REG_PWR_FORCE)*WORD_W+AL_PWR_FORCE_LANES] = lane_force_q;
+    image[word_index(AL_REG_PWR_EN)*WORD_W+:AL_PWR_DOMAINS] = pwr_en;
+    image[word_index(AL_REG_PWR_EN)*WORD_W+AL_PWR_EN_LANES_LSB+:AL_LANES] = gcm_lane_en;
+    image[word_index(AL_REG_PWR_LANE_HYST)*WORD_W+:AL_LANE_HYST_W] = lane_hyst_q;
+    for (i = 0; i < AL_PWR_DOMAINS; i = i + 1) begin
+      image[(word_index(AL_REG_PWR_HYST_BASE)+i)*WORD_W+:AL_HYST_W] = pwr_hyst_q[i];
+    end
+  end
+
+  // Listed addresses, the rest answer with pslverr
   reg rd_listed;
 
   always @(*) begin
-    rd_value  = {WORD_W{1'b0}};
     rd_listed = 1'b1;
-    if (in_key) begin
-      rd_value = key_q[key_sel];
-    end else if (in_hyst) begin
-      rd_value[AL_HYST_W-1:0] = pwr_hyst_q[hyst_sel];
-    end else if (in_stats) begin
+    if (in_stats) begin
       rd_listed = stat_exists;
-    end else begin
+    end else if (!in_key && !in_hyst) begin
       case (word_addr)
-        AL_REG_ID: rd_value = AL_ID_VALUE;
-        AL_REG_CTRL: rd_value[AL_CTRL_RAS_EN] = ras_enable_q;
-        AL_REG_STATUS: begin
-          rd_value[AL_STATUS_INIT_DONE] = init_done_q;
-          rd_value[AL_STATUS_CMD_BUSY]  = cmd_busy_q;
-        end
-        AL_REG_IRQ_STATUS: rd_value[AL_IRQ_W-1:0] = irq_status_q;
-        AL_REG_IRQ_MASK: rd_value[AL_IRQ_W-1:0] = irq_mask_q;
-        AL_REG_RAS_TIMEOUT: rd_value[AL_TIMER_W-1:0] = ras_timeout_q;
-        AL_REG_RAS_PRESCALE: rd_value[AL_TIMER_W-1:0] = ras_prescale_q;
-        AL_REG_SA_SALT: rd_value = salt_q;
-        AL_REG_SA_SPI: rd_value = spi_q;
-        AL_REG_SA_TUN_SRC: rd_value = tun_src_q;
-        AL_REG_SA_TUN_DST: rd_value = tun_dst_q;
-        AL_REG_SA_MODE: rd_value = mode_q;
-        AL_REG_SA_SEQ_LO: rd_value = seq_lo_q;
-        AL_REG_SA_SEQ_HI: rd_value = seq_hi_q;
-        AL_REG_SA_CMD: rd_value = {WORD_W{1'b0}};
-        AL_REG_SA_CMD_STATUS: begin
-          rd_value[AL_SA_CMDST_BUSY_BIT] = cmd_busy_q;
-          rd_value[AL_SA_CMDST_DONE_BIT] = cmd_done_q;
-          rd_value[AL_SA_CMDST_CODE_LSB+:AL_CMDST_W] = cmd_code_q;
-        end
-        AL_REG_PWR_FORCE: begin
-          rd_value[AL_PWR_DOMAINS-1:0] = pwr_force_q;
-          rd_value[AL_PWR_FORCE_LANES] = lane_force_q;
-        end
-        AL_REG_PWR_EN: begin
-          rd_value[AL_PWR_DOMAINS-1:0] = pwr_en;
-          rd_value[AL_PWR_EN_LANES_LSB+:AL_LANES] = gcm_lane_en;
-        end
-        AL_REG_PWR_LANE_HYST: rd_value[AL_LANE_HYST_W-1:0] = lane_hyst_q;
+        AL_REG_ID, AL_REG_CTRL, AL_REG_STATUS, AL_REG_IRQ_STATUS, AL_REG_IRQ_MASK,
+        AL_REG_RAS_TIMEOUT, AL_REG_RAS_PRESCALE, AL_REG_SA_SALT, AL_REG_SA_SPI,
+        AL_REG_SA_TUN_SRC, AL_REG_SA_TUN_DST, AL_REG_SA_MODE, AL_REG_SA_SEQ_LO,
+        AL_REG_SA_SEQ_HI, AL_REG_SA_CMD, AL_REG_SA_CMD_STATUS, AL_REG_PWR_FORCE,
+        AL_REG_PWR_EN, AL_REG_PWR_LANE_HYST:
+        rd_listed = 1'b1;
         default: rd_listed = 1'b0;
       endcase
     end
   end
 
-  // Setup phase: register the decode and the data of every plain register.
-  // Wait state of a statistics read: copy the counter into the read register.
+  // Setup phase: register the decode, and from every block of eight words
+  // the word at the address's slot. The block is picked in the access phase.
+  // Placed alone, the shadow registers sit at the command ports all around
+  // the die, and one mux over every register from paddr missed setup by
+  // 4.5 ns. Each block mux is small and local, so paddr only has far to go
+  // to their selects.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdata_q <= {WORD_W{1'b0}};
+      plain_read_q <= 1'b0;
+      block_q <= {BLOCK_SEL_W{1'b0}};
       rd_error_q <= 1'b0;
       write_guarded_q <= 1'b0;
       stat_index_q <= {AL_STAT_ID_W{1'b0}};
       stat_high_q <= 1'b0;
-      stat_hold_q <= {WORD_W{1'b0}};
     end else if (apb_capture) begin
-      rdata_q <= pwrite ? {WORD_W{1'b0}} : rd_value;
+      plain_read_q <= !pwrite && in_image;
+      block_q <= word_addr[BLOCK_LSB+:BLOCK_SEL_W];
       rd_error_q <= !rd_listed;
       write_guarded_q <= pwrite && (in_shadow || is_cmd);
       stat_index_q <= stat_index;
       stat_high_q <= stat_high;
+    end
+  end
+
+  genvar b;
+  generate
+    for (b = 0; b < BLOCKS; b = b + 1) begin : g_block
+      wire [BLOCK_WORDS*WORD_W-1:0] block_words = image[b*BLOCK_WORDS*WORD_W+:BLOCK_WORDS*WORD_W];
+      reg [WORD_W-1:0] word_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          word_q <= {WORD_W{1'b0}};
+        end else if (apb_capture) begin
+          word_q <= block_words[slot*WORD_W+:WORD_W];
+        end
+      end
+
+      assign block_read[b*WORD_W+:WORD_W] = word_q;
+    end
+  endgenerate
+
+  // Wait state of a statistics read: copy the counter into its own read
+  // register. Any other access clears it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_rdata_q <= {WORD_W{1'b0}};
+      stat_hold_q  <= {WORD_W{1'b0}};
+    end else if (apb_capture) begin
+      stat_rdata_q <= {WORD_W{1'b0}};
     end else if (stat_wait_q) begin
-      rdata_q <= stat_high_q ? stat_hold_q : csr_stat_rd_data[WORD_W-1:0];
+      stat_rdata_q <= stat_high_q ? stat_hold_q : csr_stat_rd_data[WORD_W-1:0];
       if (!stat_high_q) begin
         stat_hold_q <= csr_stat_rd_data[COUNT_W-1:WORD_W];
       end
@@ -290,7 +352,7 @@ module al_csr_apb (
 
   wire write_refused = write_guarded_q && cmd_busy_q;
 
-  assign prdata  = rdata_q;
+  assign prdata  = plain_read_q ? block_read[block_q*WORD_W+:WORD_W] : stat_rdata_q;
   assign pready  = apb_ready;
   assign pslverr = apb_access && (rd_error_q || write_refused);
 
