@@ -1,12 +1,13 @@
 // Outbound SA fetch with sequence and Identification reservation
 //
 // A fetch reads the eight record words of its SA one per cycle, starting in
-// the accept cycle, and reads the mode word, the sequence number and the
-// Identification counter at the same time. The next three phases work out how
-// many numbers the packet needs, which is its number of inner pieces when the
-// SA pre-fragments and one otherwise. Phase 5 checks the reservation against
-// the ESN limit and writes the advanced sequence number and Identification
-// back, and the response leaves in phase 9 once the last record word is in.
+// the accept cycle, and reads the mode word and the sequence number at the
+// same time and the Identification counter a cycle later. The next three
+// phases work out how many numbers the packet needs, which is its number of
+// inner pieces when the SA pre-fragments and one otherwise. Phase 5 checks
+// the reservation against the ESN limit, phase 6 writes the advanced sequence
+// number and Identification back, and the response leaves in phase 9 once
+// the last record word is in.
 // Commands reach the RAMs through the maintenance port while fetches are held
 // off.
 module al_sad_out (
@@ -76,7 +77,8 @@ module al_sad_out (
   localparam PH_SIZE = 4'd2;
   localparam PH_COMPARE = 4'd3;
   localparam PH_TALLY = 4'd4;
-  localparam PH_RESERVE = 4'd5;
+  localparam PH_CHECK = 4'd5;
+  localparam PH_RESERVE = 4'd6;
   localparam PH_LAST_READ = 4'd7;
   localparam PH_RESPOND = 4'd9;
 
@@ -155,6 +157,7 @@ module al_sad_out (
   wire mode_cs;
   wire mode_we;
   wire [AL_SA_W-1:0] row_addr;
+  wire [AL_SA_W-1:0] ident_addr;
   wire seq_cs;
   wire seq_we;
   wire [AL_SEQ_W-1:0] seq_wdata;
@@ -287,10 +290,9 @@ module al_sad_out (
   endgenerate
 
   // Mode, sequence and Identification RAMs
-  assign row_addr = (mnt_mode_cs || mnt_seq_cs || mnt_ident_cs) ? mnt_row :
-      (accept ? enc_ofetch_index : index_q);
-  assign mode_cs = mnt_mode_cs || accept;
-  assign mode_we = mnt_mode_cs && mnt_we;
+  assign row_addr = (mnt_mode_cs || mnt_seq_cs) ? mnt_row : (accept ? enc_ofetch_index : index_q);
+  assign mode_cs  = mnt_mode_cs || accept;
+  assign mode_we  = mnt_mode_cs && mnt_we;
 
   al_ram_1p #(
       .WORDS(AL_NUM_SA),
@@ -320,8 +322,11 @@ module al_sad_out (
       .ram_rdata(seq_rdata)
   );
 
-  // Install and the initialization walk both start Identification at zero
-  assign ident_cs = mnt_ident_cs || accept || (reserving && reserve_ok);
+  // Install and the initialization walk both start Identification at zero.
+  // The counter is read from the registered index, because its flop array
+  // sat behind the fetch handshake and failed the port budget.
+  assign ident_addr = mnt_ident_cs ? mnt_row : index_q;
+  assign ident_cs = mnt_ident_cs || (phase_q == PH_CAPTURE) || (reserving && reserve_ok);
   assign ident_we = mnt_ident_cs ? mnt_we : reserving;
   assign ident_wdata = mnt_ident_cs ? {AL_IDENT_W{1'b0}} : ident_next;
 
@@ -332,16 +337,18 @@ module al_sad_out (
       .clk      (clk),
       .ram_cs   (ident_cs),
       .ram_we   (ident_we),
-      .ram_addr (row_addr),
+      .ram_addr (ident_addr),
       .ram_wdata(ident_wdata),
       .ram_rdata(ident_rdata)
   );
 
   always @(posedge clk) begin
     if (phase_q == PH_CAPTURE) begin
-      seq_q   <= seq_rdata;
+      seq_q  <= seq_rdata;
+      mode_q <= out_mode_rdata[AL_MODE_W-1:0];
+    end
+    if (phase_q == PH_SIZE) begin
       ident_q <= ident_rdata;
-      mode_q  <= out_mode_rdata[AL_MODE_W-1:0];
     end
   end
 
@@ -364,10 +371,13 @@ module al_sad_out (
     end
   end
 
-  assign reserve_ok = (status_now == AL_OFST_OK);
+  // The verdict is registered a phase ahead of the writes, because the
+  // limit compare followed by the write enables of the Identification flops
+  // missed setup.
+  assign reserve_ok = (status_q == AL_OFST_OK);
 
   always @(posedge clk) begin
-    if (reserving) begin
+    if (phase_q == PH_CHECK) begin
       status_q <= status_now;
     end
   end
@@ -380,12 +390,12 @@ module al_sad_out (
       spent_q <= {AL_NUM_SA{1'b0}};
       expired_pulse_q <= 1'b0;
     end else begin
-      expired_pulse_q <= reserving && (status_now == AL_OFST_EXPIRED) && !expired_q[index_q];
+      expired_pulse_q <= reserving && (status_q == AL_OFST_EXPIRED) && !expired_q[index_q];
       if (mnt_clear) begin
         expired_q[mnt_row] <= 1'b0;
         spent_q[mnt_row]   <= 1'b0;
       end
-      if (reserving && (status_now == AL_OFST_EXPIRED)) begin
+      if (reserving && (status_q == AL_OFST_EXPIRED)) begin
         expired_q[index_q] <= 1'b1;
       end
       if (reserving && reserve_ok && seq_next[AL_SEQ_W]) begin
