@@ -177,7 +177,9 @@ from ``make synth`` are for a unit placed alone.
      - high
      - paddr is decoded into registers in the setup phase, and a
        statistics read has exactly one wait state in which the counter is
-       copied into the read register, so prdata comes from flops.
+       copied into the read register. Since then the plain registers are
+       read from eight block registers loaded in the setup phase, and the
+       registers that events change are read live in the access phase.
      - registers; every top-level test (the APB driver checks the wait
        states of every access); unit/csr:stats_random;
        unit/csr:apb_reset_release

@@ -64,13 +64,12 @@ slow corner with the block's 5 ns port budgets.
        1024x64 macros (7.3 ns), would remove it. The later pipelining of the
        extent compare and the short-stream compare has not been placed.
    * - al_sad setup
-     - -0.33 ns register to register (``make synth SYN_TOP=al_sad
-       SYN_FILES=rtl/sad.f``), from the inbound record macro, which
-       delivers at 9.31 ns, through 2.5 ns of wire and the record register's
-       enable mux. A landing register without an enable would cost one
-       lookup cycle. The command input ``csr_cmd_dir`` reaches the
-       Identification RAM address in al_sad_out in one cycle and fails the
-       port budget by 3.98 ns.
+     - -2.24 ns port to port (``make synth SYN_TOP=al_sad
+       SYN_FILES=rtl/sad.f``), from ``pwr_sad_en`` through the ready gating
+       into ``sad_busy``, and -0.36 ns into ``sad_cmt_ready``. Under the
+       5 ns budgets at both ports only 2.25 ns is left for a path across the
+       unit's own die. In al_top both ends are flops in al_pwr_csr. Register
+       to register the unit has +0.72 ns.
    * - Whole-design timing
      - The whole block synthesizes (``make synth``), but its placement has
        not finished on the shared machine, so there is no whole-design
@@ -95,7 +94,7 @@ Weaknesses
        cycle and a RAM cannot do that.
    * - A command holds off its whole direction in al_sad
      - Traffic of other SAs in the same direction waits for about 15
-       cycles per command.
+       cycles per command, one more for an inbound install or delete.
    * - Short fragments still show their setup
      - The next fragment's verdict arrives about 25 beats before the
        current fragment ends, and its setup takes about 10 cycles plus 3 per

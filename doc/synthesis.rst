@@ -105,13 +105,13 @@ state of the RTL it was taken on.
      -
      - +0.11
    * - al_sad
-     - 34,762
-     - 42,535
+     - 35,937
+     - 43,783
      - 13
-     - -3.98
-     - -0.69
-     - -0.33
-     - -0.23
+     - -2.24
+     - +0.27
+     - +0.72
+     - +0.01
    * - al_ras (before the last two pipeline changes)
      - 108,163
      - 129,726
@@ -128,14 +128,14 @@ state of the RTL it was taken on.
      - +1.18
      - +2.53
      - -0.22
-   * - al_pwr_csr (before the statistics wait state)
-     - 33,588
-     - 40,294
+   * - al_pwr_csr
+     - 36,271
+     - 43,212
      - 2
-     - -1.48
-     - +1.97
-     - +3.32
-     - -0.19
+     - +0.20
+     - +1.40
+     - +2.41
+     - -0.03
 
 al_enc and al_dec shrank by half when their descriptor and lookahead arrays
 moved into two-port macros. al_ras grew from about 93,000 cells, mostly with
@@ -222,7 +222,32 @@ comes from the flow.
      - ``paddr`` through the 48-to-1 counter mux into ``prdata``
      - The address is registered in the setup phase and a statistics read
        has one wait state (``al_csr_apb``)
-     - -1.48 port path, not placed since
+     - -1.48 port path, -4.55 on the next path below
+   * - al_pwr_csr
+     - ``paddr`` through one read mux over every register into the read
+       register
+     - Each block of eight words loads its addressed word into a register
+       in the setup phase, and the block is picked in the access phase
+       (``al_csr_apb``)
+     - -4.55 port path, +0.20
+   * - al_sad
+     - inbound record macro output through the enable mux of the record
+       register
+     - The macro output lands in a register with no enable, one lookup
+       cycle more (``al_sad_in``)
+     - -0.33, +0.72
+   * - al_sad
+     - ``csr_cmd_dir`` into the Identification RAM address
+     - Every command input is registered where it enters al_sad
+       (``al_sad``)
+     - -3.98 port path, gone
+   * - al_sad
+     - fetch handshake into the Identification flop-array read, and
+       ``seq_q`` through the limit compare into the Identification write
+       enables
+     - The Identification word is read from the registered index, and the
+       verdict is registered one phase before the writes (``al_sad_out``)
+     - -3.44 port path and -1.24, gone
    * - al_sad
      - replay top SRAM output through the window base subtraction and
        compare of the ESN pre-check
