@@ -1,8 +1,9 @@
 // Reassembly buffer, 8 single-port banks of 2048 rows of 8 bytes with
 // bank = row mod 8. The fragment writer always gets its bank, and a read that
 // meets the write on the same bank is refused and retried by the reader in the
-// next cycle. Read data follows a granted read by two cycles, because each
-// bank's output is registered next to its macro before the bank select.
+// next cycle. Read data follows a granted read by two cycles. Every bank is
+// two 1024-row halves, and each half's output lands in a plain register before
+// the select.
 module al_ras_buf (
     clk,
     rst_n,
@@ -23,8 +24,12 @@ module al_ras_buf (
   localparam ROW_W = 14;
   localparam BANKS = 8;
   localparam BANK_W = 3;
-  localparam BANK_ROWS = 2048;
   localparam BANK_ADDR_W = ROW_W - BANK_W;
+  localparam HALVES = 2;
+  localparam HALF_ROWS = 1024;
+  localparam HALF_ADDR_W = BANK_ADDR_W - 1;
+  localparam SLOTS = BANKS * HALVES;
+  localparam SLOT_W = BANK_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -38,14 +43,15 @@ module al_ras_buf (
 
   wire [BANK_W-1:0] ras_wr_bank;
   wire [BANK_W-1:0] ras_rd_bank;
-  reg [BANK_W-1:0] ras_rd_bank_q;
-  wire [AL_DATA_W-1:0] ras_bank_rdata[0:BANKS-1];
+  wire [AL_DATA_W-1:0] ras_slot_rdata[0:SLOTS-1];
 
   assign ras_wr_bank = ras_buf_wr_row[BANK_W-1:0];
   assign ras_rd_bank = ras_buf_rd_row[BANK_W-1:0];
   assign ras_buf_rd_gnt = ras_buf_rd_valid && !(ras_buf_wr_valid && (ras_wr_bank == ras_rd_bank));
 
+  // Banks, each split by its top row bit into two 1024x64 macros
   genvar b;
+  genvar h;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire bank_wr;
@@ -54,51 +60,56 @@ module al_ras_buf (
       assign bank_addr = bank_wr ? ras_buf_wr_row[ROW_W-1:BANK_W] : ras_buf_rd_row[ROW_W-1:BANK_W];
       assign bank_wr   = ras_buf_wr_valid && (ras_wr_bank == b);
       assign bank_rd   = ras_buf_rd_gnt && (ras_rd_bank == b);
-      al_ram_1p #(
-          .WORDS(BANK_ROWS),
-          .BITS (AL_DATA_W)
-      ) u_bank (
-          .clk      (clk),
-          .ram_cs   (bank_wr || bank_rd),
-          .ram_we   (bank_wr),
-          .ram_addr (bank_addr),
-          .ram_wdata(ras_buf_wr_data),
-          .ram_rdata(ras_bank_rdata[b])
-      );
+
+      for (h = 0; h < HALVES; h = h + 1) begin : g_half
+        wire half_cs;
+        assign half_cs = (bank_wr || bank_rd) && (bank_addr[BANK_ADDR_W-1] == h);
+        al_ram_1p #(
+            .WORDS(HALF_ROWS),
+            .BITS (AL_DATA_W)
+        ) u_half (
+            .clk      (clk),
+            .ram_cs   (half_cs),
+            .ram_we   (bank_wr),
+            .ram_addr (bank_addr[HALF_ADDR_W-1:0]),
+            .ram_wdata(ras_buf_wr_data),
+            .ram_rdata(ras_slot_rdata[b*HALVES+h])
+        );
+      end
     end
   endgenerate
 
-  // The macros take about 9 ns from clock to data at the slow corner, which
-  // leaves no time for the bank select, so every bank output is registered first
-  reg  [   BANKS-1:0] ras_bank_rd_q;
-  reg  [AL_DATA_W-1:0] ras_bank_data_q[0:BANKS-1];
-  reg  [  BANK_W-1:0] ras_data_bank_q;
+  // Slot of the read, {bank, top row bit}, two stages to match the data
+  reg [SLOT_W-1:0] ras_rd_slot_q;
+  reg [SLOT_W-1:0] ras_data_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_rd_bank_q   <= {BANK_W{1'b0}};
-      ras_bank_rd_q   <= {BANKS{1'b0}};
-      ras_data_bank_q <= {BANK_W{1'b0}};
+      ras_rd_slot_q   <= {SLOT_W{1'b0}};
+      ras_data_slot_q <= {SLOT_W{1'b0}};
     end else begin
       if (ras_buf_rd_gnt) begin
-        ras_rd_bank_q <= ras_rd_bank;
+        ras_rd_slot_q <= {ras_rd_bank, ras_buf_rd_row[ROW_W-1]};
       end
-      ras_bank_rd_q   <= {BANKS{ras_buf_rd_gnt}} & (8'd1 << ras_rd_bank);
-      ras_data_bank_q <= ras_rd_bank_q;
+      ras_data_slot_q <= ras_rd_slot_q;
     end
   end
 
-  genvar d;
+  // The macros take over 7 ns from clock to data at the slow corner, so every
+  // output loads a register each cycle with no enable or select in front, and
+  // placement can keep it at the macro pins. Only the slot read two cycles
+  // earlier is selected, so what a register holds at other times is unused.
+  reg [AL_DATA_W-1:0] ras_slot_data_q[0:SLOTS-1];
+
+  genvar s;
   generate
-    for (d = 0; d < BANKS; d = d + 1) begin : g_data
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_land
       always @(posedge clk) begin
-        if (ras_bank_rd_q[d]) begin
-          ras_bank_data_q[d] <= ras_bank_rdata[d];
-        end
+        ras_slot_data_q[s] <= ras_slot_rdata[s];
       end
     end
   endgenerate
 
-  assign ras_buf_rd_data = ras_bank_data_q[ras_data_bank_q];
+  assign ras_buf_rd_data = ras_slot_data_q[ras_data_slot_q];
 
 endmodule
