@@ -89,7 +89,9 @@ module al_ras_chk (
     input logic         rec_take,
     input logic         rec_drop,
     input logic         fragq_in_ready,
-    input logic         fragq_push
+    input logic         fragq_push,
+    input logic         fv_valid,
+    input logic [  7:0] fv_proto
 );
 
   localparam int ExcBeatsMax = 3 + 8;
@@ -158,6 +160,10 @@ module al_ras_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rec_take && !rec_drop |-> frg_pin_valid);
   a_fragq_push :
   assert property (@(posedge clk) disable iff (!rst_n) fragq_push |-> fragq_in_ready);
+
+  // The context table keeps no protocol byte, so only ESP fragments may reach it
+  a_fv_esp :
+  assert property (@(posedge clk) disable iff (!rst_n) fv_valid |-> fv_proto == 8'd50);
 
   // Queues never overflow or underflow
   a_beatq_level :
@@ -518,5 +524,7 @@ bind al_ras al_ras_chk u_ras_chk (
     .rec_take(ras_rec_take),
     .rec_drop(ras_rec_drop),
     .fragq_in_ready(u_parse.ras_fragq_in_ready),
-    .fragq_push(u_parse.u_fragq.in_valid)
+    .fragq_push(u_parse.u_fragq.in_valid),
+    .fv_valid(ras_fv_valid),
+    .fv_proto(ras_fv_key[23:16])
 );

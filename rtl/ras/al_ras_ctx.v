@@ -4,7 +4,8 @@
 // the release reader and the walker, so a context changes at most once a cycle.
 // The walker may only take an open or poisoned context that neither the setup
 // nor the writer pins, and never while a lookup is still using the registered
-// match vector.
+// match vector. Only ESP fragments come this way, so the key is stored and
+// compared without its protocol byte.
 module al_ras_ctx (
     clk,
     rst_n,
@@ -60,12 +61,16 @@ module al_ras_ctx (
   localparam CTX_W = 6;
   localparam KEY_W = 2 * 32 + 8 + AL_IDENT_W;
   localparam STATE_W = 3;
+  localparam TAG_W = KEY_W - 8;
 
   input wire clk;
   input wire rst_n;
   input wire [AL_TIMER_W-1:0] csr_ras_timeout;
   input wire [AL_TIMER_W-1:0] csr_ras_prescale;
+  // The protocol byte is always ESP here, and the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [KEY_W-1:0] ras_frg_key;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire ras_frg_lock;
   output wire ras_ctx_hit;
   output wire [CTX_W-1:0] ras_ctx_hit_index;
@@ -132,19 +137,24 @@ module al_ras_ctx (
     end
   endfunction
 
-  reg  [NUM_CTX*STATE_W-1:0] ras_state_q;
-  reg  [          KEY_W-1:0] ras_key_q       [0:NUM_CTX-1];
-  reg  [     AL_TIMER_W-1:0] ras_born_q      [0:NUM_CTX-1];
-  reg  [        NUM_CTX-1:0] ras_has_pages_q;
-  reg  [     AL_TIMER_W-1:0] ras_now_q;
+  reg  [   NUM_CTX*STATE_W-1:0] ras_state_q;
+  wire [     NUM_CTX*TAG_W-1:0] ras_key_all;
+  wire [NUM_CTX*AL_TIMER_W-1:0] ras_born_all;
+  reg  [           NUM_CTX-1:0] ras_has_pages_q;
+  reg  [        AL_TIMER_W-1:0] ras_now_q;
 
   // Decoded state vectors
-  wire [        NUM_CTX-1:0] ras_is_free;
-  wire [        NUM_CTX-1:0] ras_is_open;
-  wire [        NUM_CTX-1:0] ras_is_poisoned;
-  wire [        NUM_CTX-1:0] ras_is_done;
-  wire [        NUM_CTX-1:0] ras_pinned;
-  wire [        NUM_CTX-1:0] ras_match;
+  wire [           NUM_CTX-1:0] ras_is_free;
+  wire [           NUM_CTX-1:0] ras_is_open;
+  wire [           NUM_CTX-1:0] ras_is_poisoned;
+  wire [           NUM_CTX-1:0] ras_is_done;
+  wire [           NUM_CTX-1:0] ras_pinned;
+  wire [           NUM_CTX-1:0] ras_match;
+  wire [             TAG_W-1:0] ras_frg_tag;
+  wire                          ras_open_now;
+
+  assign ras_frg_tag  = {ras_frg_key[KEY_W-1:AL_IDENT_W+8], ras_frg_key[AL_IDENT_W-1:0]};
+  assign ras_open_now = ras_frg_op_valid && (ras_frg_op == FRG_OPEN);
 
   genvar g;
   generate
@@ -157,15 +167,38 @@ module al_ras_ctx (
       assign ras_pinned[g] = (ras_frg_pin_valid && (ras_frg_pin_index == g)) ||
           (ras_wrt_pin_valid && (ras_wrt_pin_index == g)) ||
           (ras_wlk_pin_valid && (ras_wlk_pin_index == g));
-      assign ras_match[g] = (ras_is_open[g] || ras_is_poisoned[g]) && (ras_key_q[g] == ras_frg_key);
+      assign ras_match[g] = (ras_is_open[g] || ras_is_poisoned[g]) &&
+          (ras_key_all[g*TAG_W+:TAG_W] == ras_frg_tag);
+    end
+  endgenerate
+
+  // Key and opening tick, written only when the context opens. Each context
+  // has its own clock gate instead of an enable mux on every one of its 96 flops.
+  generate
+    for (g = 0; g < NUM_CTX; g = g + 1) begin : g_key
+      wire                  key_clk;
+      reg  [     TAG_W-1:0] key_q;
+      reg  [AL_TIMER_W-1:0] born_q;
+
+      al_clk_gate u_key_gate (
+          .clk_in (clk),
+          .clk_en (ras_open_now && (ras_frg_op_index == g)),
+          .test_en(1'b0),
+          .clk_out(key_clk)
+      );
+
+      always @(posedge key_clk) begin
+        key_q  <= ras_frg_tag;
+        born_q <= ras_now_q;
+      end
+
+      assign ras_key_all[g*TAG_W+:TAG_W] = key_q;
+      assign ras_born_all[g*AL_TIMER_W+:AL_TIMER_W] = born_q;
     end
   endgenerate
 
   // Age matrix, upper triangle: bit (i, j) with i < j is set when i opened before j
   wire [NUM_CTX*NUM_CTX-1:0] ras_older;
-  wire ras_open_now;
-
-  assign ras_open_now = ras_frg_op_valid && (ras_frg_op == FRG_OPEN);
 
   genvar gi, gj;
   generate
@@ -281,15 +314,10 @@ module al_ras_ctx (
     end
   end
 
-  // Key and opening tick, written only when a context opens
-  always @(posedge clk) begin
-    if (ras_open_now) begin
-      ras_key_q[ras_frg_op_index]  <= ras_frg_key;
-      ras_born_q[ras_frg_op_index] <= ras_now_q;
-    end
-  end
+  wire [TAG_W-1:0] ras_rel_tag;
 
-  assign ras_rel_key = ras_key_q[ras_rel_key_index];
+  assign ras_rel_tag = ras_key_all[ras_rel_key_index*TAG_W+:TAG_W];
+  assign ras_rel_key = {ras_rel_tag[TAG_W-1:AL_IDENT_W], AL_PROTO_ESP, ras_rel_tag[AL_IDENT_W-1:0]};
 
   // Pages held
   always @(posedge clk or negedge rst_n) begin
@@ -349,7 +377,7 @@ module al_ras_ctx (
       ras_scan_q        <= ras_scan_q + 1'b1;
       ras_scan_s1       <= ras_scan_q;
       ras_scan_live_s1  <= (ras_scan_state == CTX_OPEN) || (ras_scan_state == CTX_POISONED);
-      ras_scan_age_s1   <= ras_now_q - ras_born_q[ras_scan_q];
+      ras_scan_age_s1   <= ras_now_q - ras_born_all[ras_scan_q*AL_TIMER_W+:AL_TIMER_W];
       ras_ctx_tmo_valid <= ras_scan_live_s1 && (ras_scan_age_s1 > csr_ras_timeout);
       ras_ctx_tmo_index <= ras_scan_s1;
     end
