@@ -91,7 +91,10 @@ module al_ras_chk (
     input logic         fragq_in_ready,
     input logic         fragq_push,
     input logic         fv_valid,
-    input logic [  7:0] fv_proto
+    input logic [  7:0] fv_proto,
+    input logic         whl_in_valid,
+    input logic         whl_in_range,
+    input logic         whl_in_range_q
 );
 
   localparam int ExcBeatsMax = 3 + 8;
@@ -164,6 +167,10 @@ module al_ras_chk (
   // The context table keeps no protocol byte, so only ESP fragments may reach it
   a_fv_esp :
   assert property (@(posedge clk) disable iff (!rst_n) fv_valid |-> fv_proto == 8'd50);
+
+  // The whole FIFO's registered range flag agrees with the length compare
+  a_whl_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) whl_in_valid |-> whl_in_range_q == whl_in_range);
 
   // Queues never overflow or underflow
   a_beatq_level :
@@ -526,5 +533,8 @@ bind al_ras al_ras_chk u_ras_chk (
     .fragq_in_ready(u_parse.ras_fragq_in_ready),
     .fragq_push(u_parse.u_fragq.in_valid),
     .fv_valid(ras_fv_valid),
-    .fv_proto(ras_fv_key[23:16])
+    .fv_proto(ras_fv_key[23:16]),
+    .whl_in_valid(ras_whl_in_tvalid),
+    .whl_in_range(u_whole.ras_before_last || u_whole.ras_at_last),
+    .whl_in_range_q(u_whole.ras_in_range_q)
 );

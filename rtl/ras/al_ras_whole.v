@@ -75,6 +75,7 @@ module al_ras_whole (
   wire [   BEAT_W-1:0] ras_end_beat;
   wire [AL_KEEP_W-1:0] ras_end_keep;
   wire                 ras_end_short;
+  reg                  ras_in_range_q;
 
   assign ras_total_m1 = ras_whl_in_total - ONE_BYTE;
   assign ras_last_beat = ras_total_m1[AL_LEN_W-1:BEAT_SHIFT];
@@ -86,7 +87,7 @@ module al_ras_whole (
   assign ras_whl_in_tready = ras_fifo_in_ready && ras_endq_in_ready;
   assign ras_in_fire = ras_whl_in_tvalid && ras_whl_in_tready;
   assign ras_fifo_push = ras_in_fire && (ras_before_last || ras_whl_in_tlast);
-  assign ras_fifo_wdata = (ras_before_last || ras_at_last) ? ras_whl_in_tdata : ras_hold_q;
+  assign ras_fifo_wdata = ras_in_range_q ? ras_whl_in_tdata : ras_hold_q;
   assign ras_endq_push = ras_in_fire && ras_whl_in_tlast;
 
   assign ras_end_beat = (ras_before_last || ras_at_last) ? ras_wr_beat_q : ras_last_beat;
@@ -101,6 +102,24 @@ module al_ras_whole (
         ras_wr_beat_q <= {BEAT_W{1'b0}};
       end else if (ras_wr_beat_q != BEAT_SAT) begin
         ras_wr_beat_q <= ras_wr_beat_q + 1'b1;
+      end
+    end
+  end
+
+  // Beat index at or below the last beat, kept a cycle ahead. The first beat
+  // of a packet is always in range, and the total holds for the rest of it, so
+  // the FIFO write data select comes from a flop and not from the length
+  // compare, which leaves the wire to the macro most of the cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_in_range_q <= 1'b1;
+    end else if (ras_in_fire) begin
+      if (ras_whl_in_tlast) begin
+        ras_in_range_q <= 1'b1;
+      end else if (ras_wr_beat_q != BEAT_SAT) begin
+        ras_in_range_q <= ras_before_last;
+      end else begin
+        ras_in_range_q <= ras_at_last;
       end
     end
   end
