@@ -57,12 +57,15 @@ slow corner with the block's 5 ns port budgets.
        into the outbound GHASH fail at -2.36 ns, but only under the unit
        port budget.
    * - al_ras setup
-     - -0.66 ns register to register (``make synth SYN_TOP=al_ras
-       SYN_FILES=rtl/ras.f``), 41 of 43 failing endpoints from the 2048x64
-       buffer macros (about 9.5 ns clock to data) to capture flops placed
-       about 3 ns of wire away. Placing those flops beside the macros, or
-       1024x64 macros (7.3 ns), would remove it. The later pipelining of the
-       extent compare and the short-stream compare has not been placed.
+     - -0.86 ns register to register (``make synth SYN_TOP=al_ras
+       SYN_FILES=rtl/ras.f``), from the beat queue read mux into the write
+       data of a whole-packet FIFO macro on an outer shelf, where a weak
+       gate drives the long wire. One buffer landing flop placed about 4 ns
+       of wire from its 1024x64 macro fails at -0.13 ns. The port path from
+       ``csr_init_done`` to ``s_black_tready`` fails the two 5 ns port
+       budgets by 1.44 ns. The placement is not timing driven, so nothing
+       keeps a landing flop beside its macro. Before the buffer moved to
+       1024x64 macros the unit had -0.68 ns, from the 2048x64 macros.
    * - al_sad setup
      - -2.24 ns port to port (``make synth SYN_TOP=al_sad
        SYN_FILES=rtl/sad.f``), from ``pwr_sad_en`` through the ready gating
@@ -89,9 +92,10 @@ Weaknesses
        would match the new generation. Reaching that needs 256 installs of
        one SA while one packet stays in flight.
    * - Reassembly context keys in flops
-     - The 64 CAM keys of 88 bits (5,632 bits) are above the 4,096-bit
+     - The 64 CAM keys of 80 bits (5,120 bits) are above the 4,096-bit
        limit for flop arrays, because every key is compared in the lookup
-       cycle and a RAM cannot do that.
+       cycle and a RAM cannot do that. The protocol byte is not stored,
+       because only ESP fragments reach the table.
    * - A command holds off its whole direction in al_sad
      - Traffic of other SAs in the same direction waits for about 15
        cycles per command, one more for an inbound install or delete.

@@ -112,14 +112,14 @@ state of the RTL it was taken on.
      - +0.27
      - +0.72
      - +0.01
-   * - al_ras (before the last two pipeline changes)
-     - 108,163
-     - 129,726
-     - 20
-     - -0.66
-     - +0.92
-     - -0.66
-     - -0.20
+   * - al_ras
+     - 94,434
+     - 114,865
+     - 28
+     - -1.44
+     - +0.13
+     - -0.86
+     - -0.19
    * - al_dec
      - 19,784
      - 22,921
@@ -138,9 +138,9 @@ state of the RTL it was taken on.
      - -0.03
 
 al_enc and al_dec shrank by half when their descriptor and lookahead arrays
-moved into two-port macros. al_ras grew from about 93,000 cells, mostly with
-the setup stage that overlaps fragments and the registers of its new
-pipeline stages. A unit placed alone sits in a floorplan of its own, so its
+moved into two-port macros. al_ras fell from 108,005 to 94,434 cells when
+the context keys lost the protocol byte and started to load through one
+clock gate per context instead of an enable mux on every flop. A unit placed alone sits in a floorplan of its own, so its
 macros are at the edges of a much smaller die than in the full block. The
 negative hold figures are the SRAM input hold times on an ideal clock, as
 described above.
@@ -267,6 +267,17 @@ comes from the flow.
        registered at their macros (``al_ras_extent``, ``al_ras_merge``,
        ``al_ras_buf``)
      - -7.55 before repair, -0.66
+   * - al_ras
+     - 2048x64 buffer macros through 3 ns of wire and the capture enable mux
+     - Each bank is two 1024x64 macros, and every macro output lands in a
+       register with nothing in front of it before the 16-way select
+       (``al_ras_buf``)
+     - -0.68, -0.13
+   * - al_ras
+     - length compare of the whole-packet FIFO into the macro write data
+     - The in-range select is kept a cycle ahead in a register
+       (``al_ras_whole``)
+     - -2.73, -0.86 (beat queue read mux and wire left)
 
 Paths still failing
 -------------------
