@@ -226,8 +226,10 @@ module al_gcm #(
 
   wire gcm_ocomb_in_tready;
   wire gcm_ocomb_out_tvalid;
+  wire gcm_ocomb_busy;
   wire gcm_icomb_in_tready;
   wire gcm_icomb_out_tvalid;
+  wire gcm_icomb_busy;
 
   wire [LANES-1:0] gcm_lane_avail;
   wire [LANES-1:0] gcm_issue_lane;
@@ -293,13 +295,14 @@ module al_gcm #(
   );
 
   // Busy
-  // A packet sits in a combiner only while its job is queued or while the
-  // combiner offers a beat, so the job queue, the keystream queue and the
-  // unmasked output valid cover everything that needs the clock.
+  // A packet sits in a combiner only while its job is queued, while its
+  // last GHASH step is in the step register or while the combiner offers a
+  // beat, so these with the keystream queue cover everything that needs the
+  // clock.
   assign gcm_out_busy = gcm_ojob_comb_valid | (gcm_oksq_level != {(SLOT_W + 1) {1'b0}}) |
-                        gcm_ocomb_out_tvalid;
+                        gcm_ocomb_busy | gcm_ocomb_out_tvalid;
   assign gcm_in_busy = gcm_ijob_comb_valid | (gcm_iksq_level != {(SLOT_W + 1) {1'b0}}) |
-                       gcm_icomb_out_tvalid;
+                       gcm_icomb_busy | gcm_icomb_out_tvalid;
 
   // Transfers only into a running clock
   // The dispatcher reads the job queues without the enables, which keeps the
@@ -589,8 +592,9 @@ module al_gcm #(
       .comb_out_tready(frg_esp_tready),
       /* verilator lint_off PINCONNECTEMPTY */
       // Outbound the tag is already in the stream
-      .comb_out_tag()
+      .comb_out_tag(),
       /* verilator lint_on PINCONNECTEMPTY */
+      .comb_busy(gcm_ocomb_busy)
   );
 
   al_gcm_comb #(
@@ -618,7 +622,8 @@ module al_gcm #(
       .comb_out_tvalid(gcm_icomb_out_tvalid),
       .comb_out_tuser(gcm_iesp_tuser),
       .comb_out_tready(dec_pt_tready),
-      .comb_out_tag(gcm_iesp_tag)
+      .comb_out_tag(gcm_iesp_tag),
+      .comb_busy(gcm_icomb_busy)
   );
 
 endmodule

@@ -1,8 +1,10 @@
 // The combiner of one direction takes a job with its first keystream block,
 // E(K, J0), hashes the AAD during the two header beats, XORs and hashes the
 // encrypted region half a keystream block per beat, and hashes the length
-// block while the ICV beats come in. Beats wait in a small output FIFO for
-// the tag, which replaces the ICV outbound and rides on the last beat inbound.
+// block while the ICV beats come in. Each GHASH step is registered before
+// the multiply, so the tag is ready two cycles after the length step. Beats
+// wait in a small output FIFO for the tag, which replaces the ICV outbound
+// and rides on the last beat inbound.
 module al_gcm_comb #(
     parameter OUTBOUND = 1,
     parameter USER_W   = 1
@@ -29,7 +31,8 @@ module al_gcm_comb #(
     comb_out_tvalid,
     comb_out_tuser,
     comb_out_tready,
-    comb_out_tag
+    comb_out_tag,
+    comb_busy
 );
 
   // Shared constants, most of which belong to other units
@@ -94,6 +97,7 @@ module al_gcm_comb #(
   output wire [USER_W-1:0] comb_out_tuser;
   input wire comb_out_tready;
   output wire [AL_BLOCK_W-1:0] comb_out_tag;
+  output wire comb_busy;
 
   // Swap byte order between stream beats and GCM blocks
   function [HALF_W-1:0] swap_half;
@@ -137,6 +141,8 @@ module al_gcm_comb #(
   wire region_last;
   wire shared_beat;
   wire len_h_fire;
+  wire tag_write;
+  wire tag_busy;
 
   wire [AL_BLOCK_W-1:0] aad_block;
   wire [HALF_W-1:0] len_a;
@@ -150,6 +156,11 @@ module al_gcm_comb #(
   reg op_clear;
   reg [HALF_W-1:0] op_data;
   wire op_valid;
+  reg step_valid_q;
+  reg step_second_q;
+  reg step_clear_q;
+  reg step_len_q;
+  reg [HALF_W-1:0] step_data_q;
   wire [AL_BLOCK_W-1:0] y_next;
 
   reg [CODE_W-1:0] push_code;
@@ -175,10 +186,10 @@ module al_gcm_comb #(
   assign beat_state = (state_q == ST_HDR0) | (state_q == ST_HDR1) | (state_q == ST_REGION) |
                       (state_q == ST_TAIL0) | (state_q == ST_TAIL1);
   assign comb_in_tready = beat_state & fifo_in_ready & ((state_q != ST_REGION) | comb_ks_valid) &
-                          ((state_q != ST_TAIL1) | region_odd_q | ~tag_valid_q);
+                          ((state_q != ST_TAIL1) | region_odd_q | ~tag_busy);
   assign beat_fire = comb_in_tvalid & comb_in_tready;
   assign take_fire = (state_q == ST_TAKE) & comb_job_valid & comb_ks_valid;
-  assign tail2_fire = (state_q == ST_TAIL2) & ~tag_valid_q;
+  assign tail2_fire = (state_q == ST_TAIL2) & ~tag_busy;
   assign region_fire = beat_fire & (state_q == ST_REGION);
   assign len_h_fire = (beat_fire & (state_q == ST_TAIL1) & ~region_odd_q) | tail2_fire;
 
@@ -308,12 +319,40 @@ module al_gcm_comb #(
     endcase
   end
 
+  // GHASH step register
+  // The step is registered ahead of the multiply, which takes the keystream
+  // select, the XOR and the input port off the GHASH path. Steps keep their
+  // order, so Y and Z only move one cycle later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_q  <= 1'b0;
+      step_second_q <= 1'b0;
+      step_clear_q  <= 1'b0;
+      step_len_q    <= 1'b0;
+    end else begin
+      step_valid_q <= op_valid;
+      if (op_valid) begin
+        step_second_q <= op_second;
+        step_clear_q  <= op_clear;
+        step_len_q    <= len_h_fire;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_valid) begin
+      step_data_q <= op_data;
+    end
+  end
+
+  assign comb_busy = step_valid_q;
+
   al_gcm_ghash u_ghash (
       .clk(clk),
-      .ghash_op_valid(op_valid),
-      .ghash_op_second(op_second),
-      .ghash_op_clear(op_clear),
-      .ghash_op_data(op_data),
+      .ghash_op_valid(step_valid_q),
+      .ghash_op_second(step_second_q),
+      .ghash_op_clear(step_clear_q),
+      .ghash_op_data(step_data_q),
       .ghash_h(h_q),
       .ghash_h64(h64_q),
       .ghash_y_next(y_next)
@@ -321,9 +360,14 @@ module al_gcm_comb #(
 
   // Tag register, one packet at a time
   // The next packet's length step waits until the last beat of this one has
-  // left, so the tag never changes under beats that still need it.
+  // left, so the tag never changes under beats that still need it. The next
+  // take may load E(K, J0) in the cycle of the registered length step, which
+  // still reads the old value.
+  assign tag_write = step_valid_q & step_len_q;
+  assign tag_busy  = tag_valid_q | tag_write;
+
   always @(posedge clk) begin
-    if (len_h_fire) begin
+    if (tag_write) begin
       tag_q <= y_next ^ ej0_q;
     end
   end
@@ -331,7 +375,7 @@ module al_gcm_comb #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_q <= 1'b0;
-    end else if (len_h_fire) begin
+    end else if (tag_write) begin
       tag_valid_q <= 1'b1;
     end else if (fifo_pop & pop_last) begin
       tag_valid_q <= 1'b0;
