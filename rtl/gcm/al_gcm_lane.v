@@ -1,8 +1,9 @@
 // An AES lane takes a counter block with its own copy of the key and runs one
-// round per cycle, expanding the key on the fly. The issue bus ends in the
-// lane's state and key registers, and round 1 runs from them in the cycle
-// after the load. The last round writes a separate result register, so the
-// next block can be loaded during that round and a block still takes Nr cycles.
+// round per cycle, expanding the key on the fly one round ahead, so every
+// round reads its round key from a register. The load expands round key 1,
+// and round 1 runs in the cycle after the load. The last round writes a
+// separate result register, so the next block can be loaded during that
+// round and a block still takes Nr cycles.
 module al_gcm_lane #(
     parameter TAG_W = 6
 ) (
@@ -104,6 +105,10 @@ module al_gcm_lane #(
   wire [AL_BLOCK_W-1:0] load_key_a;
   wire [AL_BLOCK_W-1:0] load_key_b;
 
+  wire sched_aes256;
+  wire [AL_BLOCK_W-1:0] sched_a;
+  wire [AL_BLOCK_W-1:0] sched_b;
+  wire [BYTE_W-1:0] sched_rcon;
   wire [WORD_W-1:0] sub_word;
   wire rotate;
   wire direct_b;
@@ -116,7 +121,6 @@ module al_gcm_lane #(
   wire [WORD_W-1:0] word2;
   wire [WORD_W-1:0] word3;
   wire [AL_BLOCK_W-1:0] expanded;
-  wire [AL_BLOCK_W-1:0] round_key;
 
   wire [AL_BLOCK_W-1:0] sub_bytes;
   wire [AL_BLOCK_W-1:0] shift_rows;
@@ -134,41 +138,47 @@ module al_gcm_lane #(
   );
 
   // Round control
-  assign last_round  = aes256_q ? ROUNDS_256 : ROUNDS_128;
+  assign last_round = aes256_q ? ROUNDS_256 : ROUNDS_128;
   assign final_round = (round_q == last_round);
-  assign load_key_a  = lane_key[AL_KEY_W-1-:AL_BLOCK_W];
-  assign load_key_b  = lane_aes256 ? lane_key[AL_BLOCK_W-1:0] : lane_key[AL_KEY_W-1-:AL_BLOCK_W];
+  assign load_key_a = lane_key[AL_KEY_W-1-:AL_BLOCK_W];
+  assign load_key_b = lane_aes256 ? lane_key[AL_BLOCK_W-1:0] : lane_key[AL_KEY_W-1-:AL_BLOCK_W];
 
-  // Key schedule step
-  // AES-128 keeps key_a equal to key_b. AES-256 keeps the two previous round
-  // keys and uses key_b unchanged in round 1.
+  // Key schedule step for the next round
+  // key_b holds the key of the running round, and AES-128 keeps key_a equal
+  // to it. AES-256 keeps the two previous round keys and takes the low key
+  // half unchanged as round key 1. A load starts the step from the issued
+  // key, a running lane from its own registers.
+  assign sched_aes256 = lane_load ? lane_aes256 : aes256_q;
+  assign sched_a = lane_load ? load_key_a : key_a_q;
+  assign sched_b = lane_load ? load_key_b : key_b_q;
+  assign sched_rcon = lane_load ? RCON_FIRST : rcon_q;
+
   genvar k;
   generate
     for (k = 0; k < WORD_W / BYTE_W; k = k + 1) begin : g_key_sbox
       al_gcm_sbox u_sbox (
-          .sbox_in (key_b_q[k*BYTE_W+:BYTE_W]),
+          .sbox_in (sched_b[k*BYTE_W+:BYTE_W]),
           .sbox_out(sub_word[k*BYTE_W+:BYTE_W])
       );
     end
   endgenerate
 
-  assign rotate = ~aes256_q | ~round_q[0];
-  assign direct_b = aes256_q & (round_q == FIRST_ROUND);
+  // The next round is odd after round_q is even, and round 1 follows a load
+  assign rotate = ~sched_aes256 | (~lane_load & round_q[0]);
+  assign direct_b = sched_aes256 & lane_load;
   assign schedule_word = rotate ? ({sub_word[WORD_W-BYTE_W-1:0], sub_word[WORD_W-1-:BYTE_W]} ^
-                                   {rcon_q, {(WORD_W - BYTE_W) {1'b0}}}) : sub_word;
+                                   {sched_rcon, {(WORD_W - BYTE_W) {1'b0}}}) : sub_word;
 
   // The key words are summed while the S-box works, so every word is one XOR
-  // behind the schedule word. Once placed, a chain of four XORs after the
-  // S-box is the slowest path of the lane.
-  assign key_sum1 = key_a_q[3*WORD_W+:WORD_W] ^ key_a_q[2*WORD_W+:WORD_W];
-  assign key_sum2 = key_sum1 ^ key_a_q[WORD_W+:WORD_W];
-  assign key_sum3 = key_sum2 ^ key_a_q[0+:WORD_W];
-  assign word0 = key_a_q[3*WORD_W+:WORD_W] ^ schedule_word;
+  // behind the schedule word
+  assign key_sum1 = sched_a[3*WORD_W+:WORD_W] ^ sched_a[2*WORD_W+:WORD_W];
+  assign key_sum2 = key_sum1 ^ sched_a[WORD_W+:WORD_W];
+  assign key_sum3 = key_sum2 ^ sched_a[0+:WORD_W];
+  assign word0 = sched_a[3*WORD_W+:WORD_W] ^ schedule_word;
   assign word1 = key_sum1 ^ schedule_word;
   assign word2 = key_sum2 ^ schedule_word;
   assign word3 = key_sum3 ^ schedule_word;
   assign expanded = {word0, word1, word2, word3};
-  assign round_key = direct_b ? key_b_q : expanded;
 
   // SubBytes and ShiftRows, byte 0 in the top bits
   genvar n;
@@ -193,24 +203,24 @@ module al_gcm_lane #(
     end
   endgenerate
 
-  assign round_out = (final_round ? shift_rows : mix_columns) ^ round_key;
+  assign round_out = (final_round ? shift_rows : mix_columns) ^ key_b_q;
 
   // Round registers
   // The load select sits behind the round logic, so the issue bus and its
-  // fan-out are timed into these registers and never through a round.
+  // fan-out never pass through a round. They do pass through one key
+  // schedule step, which is far shorter.
   always @(posedge lane_clk) begin
+    if (lane_load | running_q) begin
+      key_a_q <= sched_aes256 ? (direct_b ? sched_a : sched_b) : expanded;
+      key_b_q <= direct_b ? sched_b : expanded;
+      rcon_q  <= rotate ? xtime(sched_rcon) : sched_rcon;
+    end
     if (lane_load) begin
       state_q <= lane_block ^ load_key_a;
-      key_a_q <= load_key_a;
-      key_b_q <= load_key_b;
-      rcon_q  <= RCON_FIRST;
       round_q <= FIRST_ROUND;
       tag_q   <= lane_tag_in;
     end else if (running_q) begin
       state_q <= round_out;
-      key_a_q <= aes256_q ? (direct_b ? key_a_q : key_b_q) : expanded;
-      key_b_q <= direct_b ? key_b_q : expanded;
-      rcon_q  <= rotate ? xtime(rcon_q) : rcon_q;
       round_q <= round_q + 1'b1;
     end
   end
