@@ -161,6 +161,7 @@ module al_gcm_comb #(
   reg step_clear_q;
   reg step_len_q;
   reg [HALF_W-1:0] step_data_q;
+  reg [AL_BLOCK_W-1:0] step_element_q;
   wire [AL_BLOCK_W-1:0] y_next;
 
   reg [CODE_W-1:0] push_code;
@@ -321,8 +322,9 @@ module al_gcm_comb #(
 
   // GHASH step register
   // The step is registered ahead of the multiply, which takes the keystream
-  // select, the XOR and the input port off the GHASH path. Steps keep their
-  // order, so Y and Z only move one cycle later.
+  // select, the XOR and the input port off the GHASH path, and so is its
+  // multiplicand, H or H.x^64. Steps keep their order, so Y and Z only move
+  // one cycle later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_valid_q  <= 1'b0;
@@ -342,6 +344,7 @@ module al_gcm_comb #(
   always @(posedge clk) begin
     if (op_valid) begin
       step_data_q <= op_data;
+      step_element_q <= op_second ? h64_q : h_q;
     end
   end
 
@@ -353,8 +356,7 @@ module al_gcm_comb #(
       .ghash_op_second(step_second_q),
       .ghash_op_clear(step_clear_q),
       .ghash_op_data(step_data_q),
-      .ghash_h(h_q),
-      .ghash_h64(h64_q),
+      .ghash_element(step_element_q),
       .ghash_y_next(y_next)
   );
 

@@ -55,6 +55,19 @@ module al_gcm_dispatch #(
   localparam COUNTER_W = 32;
   localparam [CTR_W-1:0] CTR_J0 = 1;
 
+  // An AES-128 key goes out with its upper half repeated in the lower half,
+  // so a lane starts its key schedule from the lower half without a select
+  // on the key size.
+  function [AL_KEY_W-1:0] issue_key;
+    input [AL_KEY_W-1:0] key;
+    input aes256;
+    begin
+      issue_key = {
+        key[AL_KEY_W-1-:AL_BLOCK_W], aes256 ? key[AL_BLOCK_W-1:0] : key[AL_KEY_W-1-:AL_BLOCK_W]
+      };
+    end
+  endfunction
+
   input wire clk;
   input wire rst_n;
   input wire disp_active;
@@ -165,17 +178,17 @@ module al_gcm_dispatch #(
   always @(posedge clk) begin
     if (pick_any) begin
       if (sad_h_valid) begin
-        disp_issue_key <= sad_h_key;
+        disp_issue_key <= issue_key(sad_h_key, sad_h_aes256);
         disp_issue_aes256 <= sad_h_aes256;
         disp_issue_block <= {AL_BLOCK_W{1'b0}};
         disp_issue_tag <= {1'b1, 1'b0, {SLOT_W{1'b0}}};
       end else if (pick_out) begin
-        disp_issue_key <= disp_out_key;
+        disp_issue_key <= issue_key(disp_out_key, disp_out_aes256);
         disp_issue_aes256 <= disp_out_aes256;
         disp_issue_block <= {disp_out_salt, disp_out_iv, {(COUNTER_W - CTR_W) {1'b0}}, out_ctr_q};
         disp_issue_tag <= {1'b0, AL_DIR_OUT, disp_out_slot};
       end else begin
-        disp_issue_key <= disp_in_key;
+        disp_issue_key <= issue_key(disp_in_key, disp_in_aes256);
         disp_issue_aes256 <= disp_in_aes256;
         disp_issue_block <= {disp_in_salt, disp_in_iv, {(COUNTER_W - CTR_W) {1'b0}}, in_ctr_q};
         disp_issue_tag <= {1'b0, AL_DIR_IN, disp_in_slot};

@@ -1,15 +1,15 @@
 // GHASH with one 128x64 multiplier takes two cycles per block. We split
 // A = Y xor X into halves A0 and A1, so A.H = A0.H + A1.(H.x^64), and the
 // first step puts A0.H into Z while the second adds A1.(H.x^64) to give the
-// new Y. Bit order is that of NIST SP 800-38D (bit 0 is the MSB of byte 0).
+// new Y. The caller hands in H or H.x^64 with each step. Bit order is that
+// of NIST SP 800-38D (bit 0 is the MSB of byte 0).
 module al_gcm_ghash (
     clk,
     ghash_op_valid,
     ghash_op_second,
     ghash_op_clear,
     ghash_op_data,
-    ghash_h,
-    ghash_h64,
+    ghash_element,
     ghash_y_next
 );
 
@@ -26,8 +26,7 @@ module al_gcm_ghash (
   input wire ghash_op_second;
   input wire ghash_op_clear;
   input wire [HALF_W-1:0] ghash_op_data;
-  input wire [AL_BLOCK_W-1:0] ghash_h;
-  input wire [AL_BLOCK_W-1:0] ghash_h64;
+  input wire [AL_BLOCK_W-1:0] ghash_element;
   output wire [AL_BLOCK_W-1:0] ghash_y_next;
 
   // Multiply a 64-bit half by a field element
@@ -61,7 +60,7 @@ module al_gcm_ghash (
   // A cleared step starts a new message from Y = 0
   assign y_start = ghash_op_clear ? {AL_BLOCK_W{1'b0}} : y_q;
   assign operand = ghash_op_data ^ (ghash_op_second ? y_start[HALF_W-1:0] : y_start[AL_BLOCK_W-1:HALF_W]);
-  assign product = mul_half(operand, ghash_op_second ? ghash_h64 : ghash_h);
+  assign product = mul_half(operand, ghash_element);
   assign ghash_y_next = z_q ^ product;
 
   always @(posedge clk) begin

@@ -138,10 +138,11 @@ module al_gcm_lane #(
   );
 
   // Round control
+  // The dispatcher repeats the upper key half in the lower one for AES-128.
   assign last_round = aes256_q ? ROUNDS_256 : ROUNDS_128;
   assign final_round = (round_q == last_round);
   assign load_key_a = lane_key[AL_KEY_W-1-:AL_BLOCK_W];
-  assign load_key_b = lane_aes256 ? lane_key[AL_BLOCK_W-1:0] : lane_key[AL_KEY_W-1-:AL_BLOCK_W];
+  assign load_key_b = lane_key[AL_BLOCK_W-1:0];
 
   // Key schedule step for the next round
   // key_b holds the key of the running round, and AES-128 keeps key_a equal
