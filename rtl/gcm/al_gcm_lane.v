@@ -84,11 +84,24 @@ module al_gcm_lane #(
     end
   endfunction
 
+  // Running XOR of the key words from the first, {w0^w1, w0^w1^w2, w0^w1^w2^w3}
+  function [3*WORD_W-1:0] prefix_sums;
+    input [AL_BLOCK_W-1:0] key;
+    reg [WORD_W-1:0] sum1;
+    reg [WORD_W-1:0] sum2;
+    begin
+      sum1 = key[3*WORD_W+:WORD_W] ^ key[2*WORD_W+:WORD_W];
+      sum2 = sum1 ^ key[WORD_W+:WORD_W];
+      prefix_sums = {sum1, sum2, sum2 ^ key[0+:WORD_W]};
+    end
+  endfunction
+
   wire lane_clk;
 
   reg [AL_BLOCK_W-1:0] state_q;
   reg [AL_BLOCK_W-1:0] key_a_q;
   reg [AL_BLOCK_W-1:0] key_b_q;
+  reg [3*WORD_W-1:0] key_sum_q;
   reg [BYTE_W-1:0] rcon_q;
   reg [ROUND_W-1:0] round_q;
   reg aes256_q;
@@ -113,9 +126,13 @@ module al_gcm_lane #(
   wire rotate;
   wire direct_b;
   wire [WORD_W-1:0] schedule_word;
+  wire [3*WORD_W-1:0] sched_sum;
+  wire [WORD_W-1:0] key_word0;
   wire [WORD_W-1:0] key_sum1;
   wire [WORD_W-1:0] key_sum2;
   wire [WORD_W-1:0] key_sum3;
+  wire [3*WORD_W-1:0] expanded_sum;
+  wire [3*WORD_W-1:0] next_sum;
   wire [WORD_W-1:0] word0;
   wire [WORD_W-1:0] word1;
   wire [WORD_W-1:0] word2;
@@ -153,6 +170,7 @@ module al_gcm_lane #(
   assign sched_a = lane_load ? load_key_a : key_a_q;
   assign sched_b = lane_load ? load_key_b : key_b_q;
   assign sched_rcon = lane_load ? RCON_FIRST : rcon_q;
+  assign sched_sum = lane_load ? prefix_sums(load_key_a) : key_sum_q;
 
   genvar k;
   generate
@@ -170,16 +188,27 @@ module al_gcm_lane #(
   assign schedule_word = rotate ? ({sub_word[WORD_W-BYTE_W-1:0], sub_word[WORD_W-1-:BYTE_W]} ^
                                    {sched_rcon, {(WORD_W - BYTE_W) {1'b0}}}) : sub_word;
 
-  // The key words are summed while the S-box works, so every word is one XOR
-  // behind the schedule word
-  assign key_sum1 = sched_a[3*WORD_W+:WORD_W] ^ sched_a[2*WORD_W+:WORD_W];
-  assign key_sum2 = key_sum1 ^ sched_a[WORD_W+:WORD_W];
-  assign key_sum3 = key_sum2 ^ sched_a[0+:WORD_W];
-  assign word0 = sched_a[3*WORD_W+:WORD_W] ^ schedule_word;
+  // Key word sums
+  // The running sums of the key_a words are kept in key_sum, so every new
+  // key word is one XOR behind the schedule word. Summed in the same cycle,
+  // the synthesis shared them with the new words and put a chain of four
+  // XORs behind the S-box. The sums of expanded words follow from the old
+  // ones, and only the middle one needs the schedule word.
+  assign key_word0 = sched_a[3*WORD_W+:WORD_W];
+  assign key_sum1 = sched_sum[2*WORD_W+:WORD_W];
+  assign key_sum2 = sched_sum[WORD_W+:WORD_W];
+  assign key_sum3 = sched_sum[0+:WORD_W];
+  assign word0 = key_word0 ^ schedule_word;
   assign word1 = key_sum1 ^ schedule_word;
   assign word2 = key_sum2 ^ schedule_word;
   assign word3 = key_sum3 ^ schedule_word;
   assign expanded = {word0, word1, word2, word3};
+  assign expanded_sum = {
+    key_word0 ^ key_sum1,
+    key_word0 ^ key_sum1 ^ key_sum2 ^ schedule_word,
+    key_word0 ^ key_sum1 ^ key_sum2 ^ key_sum3
+  };
+  assign next_sum = ~sched_aes256 ? expanded_sum : direct_b ? sched_sum : prefix_sums(sched_b);
 
   // SubBytes and ShiftRows, byte 0 in the top bits
   genvar n;
@@ -214,7 +243,8 @@ module al_gcm_lane #(
     if (lane_load | running_q) begin
       key_a_q <= sched_aes256 ? (direct_b ? sched_a : sched_b) : expanded;
       key_b_q <= direct_b ? sched_b : expanded;
-      rcon_q  <= rotate ? xtime(sched_rcon) : sched_rcon;
+      key_sum_q <= next_sum;
+      rcon_q <= rotate ? xtime(sched_rcon) : sched_rcon;
     end
     if (lane_load) begin
       state_q <= lane_block ^ load_key_a;
