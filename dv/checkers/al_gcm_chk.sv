@@ -68,6 +68,8 @@ module al_gcm_chk #(
     gcm_lane_done_aes256,
     gcm_issue_valid,
     gcm_issue_lane,
+    gcm_issue_key,
+    gcm_issue_aes256,
     gcm_oksq_alloc,
     gcm_oksq_alloc_slot,
     gcm_oksq_wr_a_valid,
@@ -169,6 +171,8 @@ module al_gcm_chk #(
   input wire [LANES-1:0] gcm_lane_done_aes256;
   input wire gcm_issue_valid;
   input wire [LANES-1:0] gcm_issue_lane;
+  input wire [AL_KEY_W-1:0] gcm_issue_key;
+  input wire gcm_issue_aes256;
   input wire gcm_oksq_alloc;
   input wire [SLOT_W-1:0] gcm_oksq_alloc_slot;
   input wire gcm_oksq_wr_a_valid;
@@ -296,6 +300,12 @@ module al_gcm_chk #(
   assert property (@(posedge clk) disable iff (!active) $onehot0(
       gcm_issue_lane
   ) && (gcm_issue_valid == (gcm_issue_lane != '0)));
+
+  // The lane expands an AES-128 key from the lower half, so the dispatcher
+  // must repeat the upper half there
+  a_issue_key_128 :
+  assert property (@(posedge clk) disable iff (!active) gcm_issue_valid && !gcm_issue_aes256 |->
+      gcm_issue_key[AL_BLOCK_W-1:0] == gcm_issue_key[AL_KEY_W-1-:AL_BLOCK_W]);
 
   // A lane takes its next block while idle or during its last round
   a_issue_idle_lane :
