@@ -49,13 +49,14 @@ slow corner with the block's 5 ns port budgets.
    * - Item
      - Best figure and reason
    * - al_gcm setup
-     - -1.65 ns register to register (``make synth SYN_TOP=al_gcm
-       SYN_FILES=rtl/gcm.f``), from the outbound keystream queue head
-       through the 16-slot read mux, the keystream XOR and the GHASH
-       multiply into the GHASH register. The lane key schedule followed at
-       -1.26 ns and was shortened afterwards without a new placement. Ports
-       into the outbound GHASH fail at -2.36 ns, but only under the unit
-       port budget.
+     - -0.04 ns port to port (``make synth SYN_TOP=al_gcm
+       SYN_FILES=rtl/gcm.f``), from ``pwr_gcm_in_en`` to
+       ``gcm_ijob_ready``, ``pwr_gcm_out_en`` to ``gcm_ojob_ready`` and a
+       lane flag to ``gcm_h_ready``. Each is one AND of a ready with its
+       clock enable, which power control requires, between two 5 ns unit
+       port budgets on a 2.1 mm die. In al_top both ends are flops.
+       Register to register is +0.00 ns, so the AES round, the GHASH loop
+       and the key load step have no margin left.
    * - al_ras setup
      - -0.86 ns register to register (``make synth SYN_TOP=al_ras
        SYN_FILES=rtl/ras.f``), from the beat queue read mux into the write

@@ -88,14 +88,14 @@ state of the RTL it was taken on.
      - +1.51
      - +0.56
      - -0.44
-   * - al_gcm (lane path fixed, later key-schedule change not placed)
-     - 126,553
-     - 145,031
+   * - al_gcm
+     - 134,790
+     - 154,482
      - 0
-     - -2.36
-     - +0.65
-     - -1.65
-     - -0.07
+     - -0.04
+     - +0.95
+     - +0.00
+     - +0.13
    * - al_frg (from its layout, see :doc:`layout`)
      - 7,591 after layout
      -
@@ -196,6 +196,25 @@ comes from the flow.
        behind the round logic, and round 1 runs from them in the next
        cycle (``al_gcm_lane``)
      - -1.82, +3.02 through the load bit
+   * - al_gcm
+     - job queue AAD and keystream queue head, through the 16-slot read mux
+       and the beat XOR, into the GHASH multiply and the tag register, and
+       the same from ``enc_esp_tdata``
+     - Each GHASH step and its multiplicand are registered ahead of the
+       multiply, and the tag is ready one cycle later (``al_gcm_comb``)
+     - -0.88 (port -1.07), +0.01
+   * - al_gcm
+     - key S-box and round key in front of AddRoundKey into the AES state
+     - The key is expanded one round ahead and every round reads its key
+       from a register (``al_gcm_lane``)
+     - -0.83, +0.01 on the load path through the key step
+   * - al_gcm
+     - issued key through the key-size select and the key S-box at load,
+       with the key word sums rebuilt by synthesis into four XORs in series
+     - AES-128 keys are issued with the upper half repeated
+       (``al_gcm_dispatch``) and the key word sums sit in a register
+       (``al_gcm_lane``)
+     - -0.02, +0.00
    * - al_enc
      - exception plan FIFO through ``enc_read_done`` into the enables of the
        exception report registers
@@ -282,11 +301,12 @@ comes from the flow.
 Paths still failing
 -------------------
 
-The paths left after the second round of fixes are listed with their
-figures in :doc:`known_issues`. In al_gcm the outbound keystream queue head
-feeds the GHASH multiply through a 16-slot read mux. In al_ras and al_sad a
-2048x64 macro delivers its data late and the capture flop is placed far
-from it.
+The paths left after the fixes are listed with their figures in
+:doc:`known_issues`. In al_gcm and al_sad only paths from port to port
+fail, through the gate that ANDs a ready or busy signal with its clock
+enable, squeezed between the two 5 ns unit port budgets. In al_ras a
+whole-packet FIFO macro on an outer shelf and one buffer landing flop
+placed far from its macro fail by up to 0.86 ns.
 
 Not done
 --------
