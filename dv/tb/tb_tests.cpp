@@ -1029,6 +1029,7 @@ struct FrameMix {
 // Figures of one throughput run, over the cycles from the first release to
 // the last delivery
 struct Figures {
+  uint64_t start = 0;  // cycle of the first release
   uint64_t cycles = 0;
   uint64_t red_stall = 0;
   uint64_t black_stall = 0;
@@ -1090,6 +1091,7 @@ Figures throughput(Env& env, const char* label, const std::vector<FrameMix>& mix
   uint64_t release = start;
   int64_t red_free = 0, black_free = 0;
   Figures fig;
+  fig.start = start;
   fig.input_gap = INT64_MAX;
   for (int n = 0; n < count; n++) {
     int pick = env.rng.range(1, total_weight);
@@ -2003,6 +2005,28 @@ void t_pwr_load10(Env& env) {
               static_cast<long long>(fig.input_gap), hold);
 }
 
+// Gate-level power runs, 1,500-byte packets both ways. The activity window
+// opens a warm-up after the first release and spans 5 packet periods at 10%
+// load (50 at full load), so both windows hold whole periods of the traffic.
+// Enough packets are sent to keep traffic going past the window's end.
+constexpr uint64_t kPowerWarmup = 4096;
+constexpr uint64_t kPowerWindow = 19686;
+
+void power_load(Env& env, int load_percent, int count) {
+  Figures fig = throughput(env, "1518", {{1518, 1}}, count, load_percent);
+  uint64_t from = fig.start + kPowerWarmup;
+  uint64_t to = from + kPowerWindow;
+  printf("power-window %llu %llu\n", static_cast<unsigned long long>(from),
+         static_cast<unsigned long long>(to));
+  if (fig.start + fig.cycles < to)
+    env.error("traffic ended at cycle %llu, inside the activity window up to %llu",
+              static_cast<unsigned long long>(fig.start + fig.cycles),
+              static_cast<unsigned long long>(to));
+}
+
+void t_power_load10(Env& env) { power_load(env, 10, 8); }
+void t_power_full(Env& env) { power_load(env, 100, 64); }
+
 // Latency from tvalid of a packet to the first beat of its first frame out
 uint64_t first_byte_latency(Env& env, Sink& out, const std::function<void(uint64_t)>& send) {
   uint64_t release = env.cycle + 8;
@@ -2157,6 +2181,8 @@ const std::map<std::string, TestFn>& test_table() {
       {"pwr_wake", t_pwr_wake},
       {"pwr_stress_hyst0", t_pwr_stress_hyst0},
       {"pwr_stress_force", t_pwr_stress_force},
+      {"power_load10", t_power_load10},
+      {"power_full", t_power_full},
   };
   return table;
 }
