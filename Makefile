@@ -36,6 +36,7 @@ include dv/model/model.mk
 include dv/sim/sim.mk
 include formal/formal.mk
 include dv/mutants/mutants.mk
+include syn/pnr/power.mk
 
 clean:
 	rm -rf $(BUILD) rtl/all.f

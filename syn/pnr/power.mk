@@ -1,0 +1,56 @@
+# Power of routed units at 10% and at full load, from a gate-level replay, outside CI
+
+PWR_UNITS ?= al_enc al_dec
+PWR_LAYOUTS ?= $(BUILD)
+PWR_OUT := $(BUILD)/power
+PWR_LOW := power_load10
+PWR_FULL := power_full
+PWR_MIN_ANNOTATED ?= 95
+PWR_MAX_RATIO := 0.30
+PWR_LIBS := $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
+	$(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib)
+
+pwr_results = $(PWR_LAYOUTS)/pnr_$(1)/results/ihp-sg13g2/$(1)/base
+
+.PHONY: pnr-power
+
+# Each load in turn: vectors for the window, the mixed replay writing one VCD
+# a unit, then OpenSTA on every unit. The replay runs again from the vectors
+# of the same seed, so the window found in the first run holds.
+pnr-power:
+	@for u in $(PWR_UNITS); do for f in odb v spef sdc; do \
+	  [ -f $(call pwr_results,$$u)/6_final.$$f ] || \
+	    { echo "FAIL pnr-power: no $(call pwr_results,$$u)/6_final.$$f"; exit 1; }; \
+	done; done
+	@[ -n "$(PWR_UNITS)" ] || { echo "FAIL pnr-power: PWR_UNITS is empty"; exit 1; }
+	rm -rf $(PWR_OUT)
+	@set -e; for load in $(PWR_LOW) $(PWR_FULL); do \
+	  dir=$(PWR_OUT)/$$load; mkdir -p $$dir; \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory gate-vectors BUILD=$$dir GATE_TEST=$$load; \
+	  window=$$(awk '/^power-window / { print $$2, $$3 }' $$dir/gate/$${load}_vectors.log); \
+	  [ -n "$$window" ] || { echo "FAIL pnr-power: no power-window line from $$load"; exit 1; }; \
+	  set -- $$window; \
+	  echo "window $$load $$1 $$2" > $$dir/steps.txt; \
+	  echo "wall $$load vectors $$(( $$(date +%s) - start ))" >> $$dir/steps.txt; \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory gate-mixed BUILD=$$dir GATE_TEST=$$load \
+	    GATE_UNITS="$(PWR_UNITS)" \
+	    GATE_UNIT_NETLISTS="$(foreach u,$(PWR_UNITS),$(call pwr_results,$(u))/6_final.v)" \
+	    GATE_VCD_FROM=$$1 GATE_VCD_TO=$$2; \
+	  echo "wall $$load replay $$(( $$(date +%s) - start ))" >> $$dir/steps.txt; \
+	  for u in $(PWR_UNITS); do \
+	    start=$$(date +%s); \
+	    results=$(PWR_LAYOUTS)/pnr_$$u/results/ihp-sg13g2/$$u/base; \
+	    instance=u_$$(echo $$u | sed -e 's/^al_pwr_/al_/' -e 's/^al_//'); \
+	    PWR_LIBS="$(PWR_LIBS)" PWR_ODB=$$results/6_final.odb PWR_SDC=$$results/6_final.sdc \
+	      PWR_SPEF=$$results/6_final.spef PWR_VCD=$$dir/gate/mixed/$$u.vcd \
+	      PWR_SCOPE=al_top_replay_tb/u_dut/$$instance PWR_OUT=$$dir/$$u \
+	      openroad -no_splash -exit syn/pnr/power.tcl > $$dir/$$u.log 2>&1 || \
+	      { tail -n 20 $$dir/$$u.log; exit 1; }; \
+	    echo "wall $$load sta_$$u $$(( $$(date +%s) - start ))" >> $$dir/steps.txt; \
+	    echo "pnr-power: $$u at $$load, report_power in $$dir/$$u.rpt"; \
+	  done; \
+	done
+	sh syn/pnr/power_report.sh $(PWR_OUT) "$(PWR_UNITS)" $(PWR_LOW) $(PWR_FULL) \
+	  $(PWR_MIN_ANNOTATED) $(PWR_MAX_RATIO)
