@@ -36,6 +36,7 @@ include dv/model/model.mk
 include dv/sim/sim.mk
 include formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/gate/gate.mk
 
 clean:
 	rm -rf $(BUILD) rtl/all.f
@@ -63,16 +64,3 @@ pnr: $(PNR_FILES)
 	[ $$status -eq 0 ] || { tail -n 40 $(PNR_OUT)/flow.log; exit 1; }
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/summary.tcl > $(PNR_OUT)/summary.log 2>&1
 	sh syn/pnr_report.sh $(PNR_OUT)
-
-# Reset check of a laid-out unit's netlist in Icarus, from unknown state
-GATE_TOP ?= al_frg
-GATE_NETLIST ?= $(BUILD)/pnr_$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_final.v
-GATE_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
-GATE_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-
-gate: $(GATE_NETLIST)
-	mkdir -p $(BUILD)/gate
-	iverilog -g2012 -gno-specify $(INCLUDES) -Idv/gate -o $(BUILD)/gate/$(GATE_TOP) -s $(GATE_TOP)_gate_tb \
-	  -y $(GATE_SRAM) $(wildcard $(GATE_SRAM)/*_core_behavioral*.v) \
-	  dv/gate/$(GATE_TOP)_gate_tb.v $(GATE_NETLIST) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v
-	vvp -n $(BUILD)/gate/$(GATE_TOP)

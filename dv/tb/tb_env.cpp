@@ -21,6 +21,16 @@ constexpr int kMaxErrorsShown = 25;
 // high three cycles after the one in which rst_n rose
 constexpr uint64_t kReadyAfterReset = 3;
 
+// Field names and widths of a +vectors file, matched by dv/gate/al_top_replay_tb.v
+const char* const kVectorHeader =
+    "cycle rst_n s_red_tdata:64 s_red_tkeep:8 s_red_tlast s_red_tvalid s_red_tuser:8 "
+    "m_red_tready s_black_tdata:64 s_black_tkeep:8 s_black_tlast s_black_tvalid "
+    "m_black_tready m_exc_tready psel penable pwrite paddr:12 pwdata:32 pstrb:4 | "
+    "s_red_tready m_red_tdata:64 m_red_tkeep:8 m_red_tlast m_red_tvalid m_red_tuser:8 "
+    "s_black_tready m_black_tdata:64 m_black_tkeep:8 m_black_tlast m_black_tvalid "
+    "m_black_tuser m_exc_tdata:64 m_exc_tkeep:8 m_exc_tlast m_exc_tvalid prdata:32 pready "
+    "pslverr irq";
+
 const char* kStatNames[al::kNumStats] = {
     "OUT_RX_PKTS",   "OUT_RX_BYTES",    "OUT_TX_PKTS",     "OUT_TX_BYTES",  "OUT_TX_FRAMES",
     "OUT_DROP_BYTES", "OUT_MALFORMED",  "OUT_OVERSIZE",    "OUT_SA_INVALID", "OUT_SA_EXPIRED",
@@ -137,6 +147,15 @@ Env::Env(const std::string& test_name, uint64_t seed_value, int argc, char** arg
   apb_trace_ = getenv("AL_TB_APB_TRACE") != nullptr;
   verbose_ = getenv("AL_TB_VERBOSE") != nullptr;
   top_ = new Val_top(ctx_, "top");
+  for (int i = 1; i < argc; i++) {
+    if (strncmp(argv[i], "+vectors=", 9)) continue;
+    vectors_ = fopen(argv[i] + 9, "w");
+    if (!vectors_) {
+      printf("FAIL %s: cannot write %s\n", test.c_str(), argv[i] + 9);
+      std::_Exit(2);
+    }
+    fprintf(vectors_, "%s\n", kVectorHeader);
+  }
   red_in.name = "red in";
   black_in.name = "black in";
   red_out.name = "red out";
@@ -171,6 +190,7 @@ Env::Env(const std::string& test_name, uint64_t seed_value, int argc, char** arg
 }
 
 Env::~Env() {
+  if (vectors_) fclose(vectors_);
   top_->final();
   delete top_;
   delete ctx_;
@@ -208,6 +228,7 @@ void Env::fatal(const char* fmt, ...) {
          red_in.queue.size(), black_in.queue.size(), out_log_.size(), in_log_.size());
   printf("FAIL %s (%d errors before)\n", test.c_str(), errors);
   fflush(stdout);
+  if (vectors_) fclose(vectors_);
   top_->final();
   std::_Exit(2);
 }
@@ -302,6 +323,7 @@ void Env::tick() {
   drive();
   top_->eval();
   sample();
+  if (vectors_) record();
   top_->clk = 1;
   top_->eval();
   ctx_->timeInc(1);
@@ -324,6 +346,25 @@ void Env::tick() {
 
 void Env::run(uint64_t cycles) {
   for (uint64_t i = 0; i < cycles; i++) tick();
+}
+
+// One line a cycle: the cycle in decimal, then every input as driven and every
+// output before the rising edge, in hex, in the order of kVectorHeader
+void Env::record() {
+  const Val_top& t = *top_;
+  fprintf(vectors_, "%llu %x %llx %x %x %x %x %x %llx %x %x %x %x %x %x %x %x %x %x %x",
+          static_cast<unsigned long long>(cycle), t.rst_n,
+          static_cast<unsigned long long>(t.s_red_tdata), t.s_red_tkeep, t.s_red_tlast,
+          t.s_red_tvalid, t.s_red_tuser, t.m_red_tready,
+          static_cast<unsigned long long>(t.s_black_tdata), t.s_black_tkeep, t.s_black_tlast,
+          t.s_black_tvalid, t.m_black_tready, t.m_exc_tready, t.psel, t.penable, t.pwrite,
+          t.paddr, t.pwdata, t.pstrb);
+  fprintf(vectors_, " %x %llx %x %x %x %x %x %llx %x %x %x %x %llx %x %x %x %x %x %x %x\n",
+          t.s_red_tready, static_cast<unsigned long long>(t.m_red_tdata), t.m_red_tkeep,
+          t.m_red_tlast, t.m_red_tvalid, t.m_red_tuser, t.s_black_tready,
+          static_cast<unsigned long long>(t.m_black_tdata), t.m_black_tkeep, t.m_black_tlast,
+          t.m_black_tvalid, t.m_black_tuser, static_cast<unsigned long long>(t.m_exc_tdata),
+          t.m_exc_tkeep, t.m_exc_tlast, t.m_exc_tvalid, t.prdata, t.pready, t.pslverr, t.irq);
 }
 
 bool Env::irq() const { return top_->irq; }

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdarg>
+#include <cstdio>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -287,6 +288,7 @@ class Env {
   uint64_t last_idle_ = 0;    // last cycle with no input queued
   bool apb_trace_ = false;
   bool verbose_ = false;
+  FILE* vectors_ = nullptr;  // +vectors=<file>, pins of every cycle for the replay testbench
 
   // scoreboards
   uint64_t next_id_ = 1;
@@ -307,6 +309,7 @@ class Env {
 
   void drive();
   void sample();
+  void record();
   uint32_t apb_access(bool is_write, uint16_t addr, uint32_t data, bool* slverr);
   void collect_exceptions();
   void apply_out_cmd(const OutEntry& c);
