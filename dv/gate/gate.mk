@@ -12,7 +12,11 @@ GATE_JOBS ?= 2
 GATE_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 GATE_SRAM_MODELS = -y $(GATE_SRAM) $(wildcard $(GATE_SRAM)/*_core_behavioral*.v)
-GATE_MODELS = $(GATE_SRAM_MODELS) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v
+GATE_MODELS = $(GATE_SRAM_MODELS) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_UDP)
+
+# Flops start unknown, or with GATE_INIT=0 or 1 at that value
+GATE_INIT ?= x
+GATE_UDP = $(if $(filter x,$(GATE_INIT)),$(GATE_CELLS)/sg13g2_udp.v,$(GATE_OUT)/sg13g2_udp_init$(GATE_INIT).v)
 
 # Data inputs unknown in reset, whenever their valid is low (idle) or never (none)
 GATE_DATA_X ?= reset
@@ -45,6 +49,10 @@ netlist: rtl/all.f
 	start=$$(date +%s); SYN_OUT=$$out yosys -q -l $$out/synth.log -c syn/synth.tcl && \
 	echo "netlist $$out/netlist.v in $$(( $$(date +%s) - start )) s"
 
+$(GATE_OUT)/sg13g2_udp_init%.v: $(GATE_CELLS)/sg13g2_udp.v dv/gate/flop_init.awk
+	mkdir -p $(GATE_OUT)
+	awk -v v=$* -f dv/gate/flop_init.awk $< > $@
+
 $(BUILD)/syn/netlist.v:
 	env -u SYN_TOP -u SYN_FILES $(MAKE) netlist
 
@@ -57,7 +65,7 @@ gate: gate-unit
 endif
 
 # Reset check of a laid-out unit's netlist, from unknown state
-gate-unit: $(GATE_NETLIST)
+gate-unit: $(GATE_NETLIST) $(GATE_UDP)
 	mkdir -p $(GATE_OUT)
 	iverilog -g2012 -gno-specify $(INCLUDES) -Idv/gate -o $(GATE_OUT)/$(GATE_TOP) \
 	  -s $(GATE_TOP)_gate_tb dv/gate/$(GATE_TOP)_gate_tb.v $(GATE_NETLIST) $(GATE_MODELS)
@@ -74,7 +82,7 @@ gate-vectors:
 	echo "vectors $(GATE_VECTORS): $$(( $$(wc -l < $(GATE_VECTORS)) - 1 )) cycles"
 
 # Replay of the test on the synthesized al_top netlist
-gate-top: gate-vectors $(GATE_NETLIST)
+gate-top: gate-vectors $(GATE_NETLIST) $(GATE_UDP)
 	awk -v top=al_top -f dv/gate/vector_ports.awk $(GATE_NETLIST) > $(GATE_OUT)/al_top_ports.v
 	$(call GATE_ICARUS,$(GATE_OUT)/al_top_replay,-DAL_REPLAY_DUT=al_top_ports \
 	  dv/gate/al_top_replay_tb.v $(GATE_OUT)/al_top_ports.v $(GATE_NETLIST) $(GATE_MODELS))
@@ -90,10 +98,13 @@ gate-rtl: gate-vectors rtl/all.f
 	echo "gate: al_top RTL, $(GATE_TEST), $$(( $$(date +%s) - start )) s"; exit $$rc
 
 # al_top RTL with the units in GATE_UNITS replaced by the netlists in
-# GATE_UNIT_NETLISTS, in the same order, and one VCD of each replaced
-# instance over cycles GATE_VCD_FROM up to GATE_VCD_TO (the end if empty)
-GATE_MIXED = $(GATE_OUT)/mixed
-gate-mixed: gate-vectors
+# GATE_UNIT_NETLISTS, in the same order, and one run and VCD for each replaced
+# instance over cycles GATE_VCD_FROM up to GATE_VCD_TO (the end if empty). A
+# run with GATE_VCD_TO stops there. The al_enc and al_dec netlists need
+# GATE_INIT=0 to get past the first packet, see doc/layout.rst.
+gate_space := $(subst ,, )
+GATE_MIXED = $(GATE_OUT)/$(subst $(gate_space),+,$(strip $(GATE_UNITS)))_init$(GATE_INIT)
+gate-mixed: gate-vectors $(GATE_UDP)
 	@[ $(words $(GATE_UNITS)) -eq $(words $(GATE_UNIT_NETLISTS)) ] || \
 	  { echo "FAIL gate: GATE_UNITS and GATE_UNIT_NETLISTS differ in length"; exit 1; }
 	@for f in $(GATE_UNIT_NETLISTS); do \
@@ -107,11 +118,11 @@ gate-mixed: gate-vectors
 	  echo 'endcase'; } > $(GATE_MIXED)/replay_dump.vh
 	$(call GATE_ICARUS,$(GATE_MIXED)/replay,-I$(GATE_MIXED) -DAL_REPLAY_DUMP \
 	  dv/gate/al_top_replay_tb.v -f $(GATE_MIXED)/rtl.f $(GATE_UNIT_NETLISTS) $(GATE_MODELS))
-	for u in $(GATE_UNITS); do \
-	  start=$$(date +%s); \
+	for pair in $(foreach u,$(GATE_UNITS),$(u):$(call gate_inst,$(u))); do \
+	  u=$${pair%:*}; start=$$(date +%s); \
 	  $(call GATE_REPLAY,$(GATE_MIXED)/replay,+vcd=$(GATE_MIXED)/$$u.vcd +vcd_unit=$$u \
 	    +vcd_from=$(GATE_VCD_FROM) $(if $(GATE_VCD_TO),+vcd_to=$(GATE_VCD_TO)), \
 	    $(GATE_MIXED)/$$u.log) || exit 1; \
-	  echo "gate: $(GATE_UNITS) as netlists, $(GATE_TEST), VCD $(GATE_MIXED)/$$u.vcd of" \
-	    "u_dut.$$(echo $$u | sed -e 's/al_pwr_csr/al_csr/' -e 's/^al_/u_/'), $$(( $$(date +%s) - start )) s"; \
+	  echo "gate: $(GATE_UNITS) as netlists, $(GATE_TEST), $$(( $$(date +%s) - start )) s," \
+	    "VCD $(GATE_MIXED)/$$u.vcd of al_top_replay_tb.u_dut.$${pair#*:}"; \
 	done
