@@ -244,6 +244,11 @@ void Env::drive() {
   red_in.prepare(rng, cycle);
   if (red_in.valid) {
     red_in.beat(&data, &keep, &last, &user);
+  } else if (hold_idle) {
+    data = top_->s_red_tdata;
+    keep = top_->s_red_tkeep;
+    last = top_->s_red_tlast;
+    user = top_->s_red_tuser;
   } else {
     data = rng.next();
     keep = uint8_t(rng.next());
@@ -259,6 +264,10 @@ void Env::drive() {
   black_in.prepare(rng, cycle);
   if (black_in.valid) {
     black_in.beat(&data, &keep, &last, &user);
+  } else if (hold_idle) {
+    data = top_->s_black_tdata;
+    keep = top_->s_black_tkeep;
+    last = top_->s_black_tlast;
   } else {
     data = rng.next();
     keep = uint8_t(rng.next());
@@ -279,8 +288,13 @@ void Env::drive() {
   top_->psel = psel_;
   top_->penable = penable_;
   top_->pwrite = pwrite_;
-  top_->paddr = psel_ ? paddr_ : uint16_t(rng.next() & 0xfff);
-  top_->pwdata = psel_ ? pwdata_ : uint32_t(rng.next());
+  if (psel_) {
+    top_->paddr = paddr_;
+    top_->pwdata = pwdata_;
+  } else if (!hold_idle) {
+    top_->paddr = uint16_t(rng.next() & 0xfff);
+    top_->pwdata = uint32_t(rng.next());
+  }
   top_->pstrb = 0xf;
 }
 

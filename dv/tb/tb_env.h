@@ -203,6 +203,7 @@ class Env {
   uint64_t watchdog = 60000;
   int errors = 0;
   bool loopback = false;  // black out frames go back into black in
+  bool hold_idle = false;  // idle inputs keep their last value instead of random data
 
   Source red_in;
   Source black_in;

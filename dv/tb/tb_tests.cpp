@@ -2009,10 +2009,13 @@ void t_pwr_load10(Env& env) {
 // opens a warm-up after the first release and spans 5 packet periods at 10%
 // load (50 at full load), so both windows hold whole periods of the traffic.
 // Enough packets are sent to keep traffic going past the window's end.
+// Idle inputs hold their last value, as a MAC's do, because the random data
+// other tests drive there would count as switching in the units.
 constexpr uint64_t kPowerWarmup = 4096;
 constexpr uint64_t kPowerWindow = 19686;
 
 void power_load(Env& env, int load_percent, int count) {
+  env.hold_idle = true;
   Figures fig = throughput(env, "1518", {{1518, 1}}, count, load_percent);
   uint64_t from = fig.start + kPowerWarmup;
   uint64_t to = from + kPowerWindow;
