@@ -2006,19 +2006,20 @@ void t_pwr_load10(Env& env) {
 }
 
 // Gate-level power runs, 1,500-byte packets both ways. The activity window
-// opens a warm-up after the first release and spans 5 packet periods at 10%
-// load (50 at full load), so both windows hold whole periods of the traffic.
-// Enough packets are sent to keep traffic going past the window's end.
-// Idle inputs hold their last value, as a MAC's do, because the random data
-// other tests drive there would count as switching in the units.
+// opens a warm-up after the first release and spans whole packet periods, 5
+// at 10% load and 10 at full load, which keeps the gate-level replay of the
+// full load short. Enough packets are sent to keep traffic going past the
+// window's end. Idle inputs hold their last value, as a MAC's do, because the
+// random data other tests drive there would count as switching in the units.
+constexpr int kPowerFrame = 1518;
 constexpr uint64_t kPowerWarmup = 4096;
-constexpr uint64_t kPowerWindow = 19686;
 
-void power_load(Env& env, int load_percent, int count) {
+void power_load(Env& env, int load_percent, int count, int periods) {
   env.hold_idle = true;
-  Figures fig = throughput(env, "1518", {{1518, 1}}, count, load_percent);
+  Figures fig = throughput(env, "1518", {{kPowerFrame, 1}}, count, load_percent);
+  double period = (kPowerFrame + kWireGap) * 8 / kRatedGbps / kCycleNs * 100 / load_percent;
   uint64_t from = fig.start + kPowerWarmup;
-  uint64_t to = from + kPowerWindow;
+  uint64_t to = from + uint64_t(periods * period + 0.5);
   printf("power-window %llu %llu\n", static_cast<unsigned long long>(from),
          static_cast<unsigned long long>(to));
   if (fig.start + fig.cycles < to)
@@ -2027,8 +2028,8 @@ void power_load(Env& env, int load_percent, int count) {
               static_cast<unsigned long long>(to));
 }
 
-void t_power_load10(Env& env) { power_load(env, 10, 8); }
-void t_power_full(Env& env) { power_load(env, 100, 64); }
+void t_power_load10(Env& env) { power_load(env, 10, 8, 5); }
+void t_power_full(Env& env) { power_load(env, 100, 28, 10); }
 
 // Latency from tvalid of a packet to the first beat of its first frame out
 uint64_t first_byte_latency(Env& env, Sink& out, const std::function<void(uint64_t)>& send) {

@@ -10,62 +10,60 @@ PWR_MAX_RATIO := 0.30
 PWR_LIBS := $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
 	$(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib)
 
-pwr_results = $(PWR_LAYOUTS)/pnr_$(1)/results/ihp-sg13g2/$(1)/base
-
 # Flops of the netlists start at 0, because al_enc and al_dec need it to get
 # past the first packet (see the gate-level replay in doc/layout.rst)
 PWR_INIT := 0
-pwr_space := $(subst ,, )
-PWR_MIXED = gate/$(subst $(pwr_space),+,$(strip $(PWR_UNITS)))_init$(PWR_INIT)
+
+pwr_results = $(PWR_LAYOUTS)/pnr_$(1)/results/ihp-sg13g2/$(1)/base
+
+# Full load first, because its replays take longest
+PWR_FIGURES := $(foreach l,$(PWR_FULL) $(PWR_LOW),$(foreach u,$(PWR_UNITS),$(PWR_OUT)/$(l)/$(u).txt))
 
 .PHONY: pnr-power pwr-check pwr-force
 
-pnr-power: $(PWR_OUT)/$(PWR_LOW)/steps.txt $(PWR_OUT)/$(PWR_FULL)/steps.txt
+pnr-power: $(PWR_FIGURES)
 	sh syn/pnr/power_report.sh $(PWR_OUT) "$(PWR_UNITS)" $(PWR_LOW) $(PWR_FULL) \
 	  $(PWR_MIN_ANNOTATED) $(PWR_MAX_RATIO)
 
 # Every layout present, and the testbench built once with the options
-# gate-vectors uses, so parallel loads find it up to date
+# gate-vectors uses, so parallel runs find it up to date
 pwr-check:
 	@[ -n "$(PWR_UNITS)" ] || { echo "FAIL pnr-power: PWR_UNITS is empty"; exit 1; }
 	@for u in $(PWR_UNITS); do for f in odb v spef sdc; do \
 	  [ -f $(call pwr_results,$$u)/6_final.$$f ] || \
 	    { echo "FAIL pnr-power: no $(call pwr_results,$$u)/6_final.$$f"; exit 1; }; \
 	done; done
+	@rm -rf $(PWR_OUT)
 	@$(MAKE) --no-print-directory tb-build TB_JOBS=$(GATE_JOBS)
 
-# One load: vectors to find the window, the mixed replay writing one VCD a
-# unit, then OpenSTA on every unit. The replay records the vectors again from
-# the same seed, so the window holds.
-$(PWR_OUT)/%/steps.txt: pwr-check pwr-force
-	@rm -rf $(@D); mkdir -p $(@D)
-	@set -e; load=$*; dir=$(@D); \
+# One unit at one load: vectors to find the window, the replay with that unit
+# as its routed netlist writing its VCD, then OpenSTA. The replay records the
+# vectors again from the same seed, so the window holds.
+$(PWR_OUT)/%.txt: pwr-check pwr-force
+	@set -e; load=$(*D); unit=$(*F); dir=$(PWR_OUT)/$*; \
+	results=$(PWR_LAYOUTS)/pnr_$$unit/results/ihp-sg13g2/$$unit/base; \
+	instance=u_$$(echo $$unit | sed -e 's/^al_pwr_/al_/' -e 's/^al_//'); \
+	mkdir -p $$dir; \
 	start=$$(date +%s); \
 	$(MAKE) --no-print-directory gate-vectors BUILD=$$dir GATE_TEST=$$load > $$dir/vectors.log 2>&1 || \
 	  { tail -n 20 $$dir/vectors.log; exit 1; }; \
 	window=$$(awk '/^power-window / { print $$2, $$3 }' $$dir/gate/$${load}_vectors.log); \
 	[ -n "$$window" ] || { echo "FAIL pnr-power: no power-window line from $$load"; exit 1; }; \
 	set -- $$window; \
-	echo "window $$load $$1 $$2" > $$dir/steps.tmp; \
-	echo "wall $$load vectors $$(( $$(date +%s) - start ))" >> $$dir/steps.tmp; \
-	echo "pnr-power: $$load, cycles $$1 to $$2, replay of $(PWR_UNITS) as routed netlists"; \
+	echo "window $$load $$1 $$2" > $$dir.steps; \
+	echo "wall $$load/$$unit vectors $$(( $$(date +%s) - start ))" >> $$dir.steps; \
+	echo "pnr-power: $$unit at $$load, cycles $$1 to $$2, replay with the routed netlist"; \
 	start=$$(date +%s); \
-	$(MAKE) --no-print-directory gate-mixed BUILD=$$dir GATE_TEST=$$load \
-	  GATE_UNITS="$(PWR_UNITS)" \
-	  GATE_UNIT_NETLISTS="$(foreach u,$(PWR_UNITS),$(call pwr_results,$(u))/6_final.v)" \
-	  GATE_INIT=$(PWR_INIT) GATE_VCD_FROM=$$1 GATE_VCD_TO=$$2 > $$dir/replay.log 2>&1 || \
+	$(MAKE) --no-print-directory gate-mixed BUILD=$$dir GATE_TEST=$$load GATE_UNITS=$$unit \
+	  GATE_UNIT_NETLISTS=$$results/6_final.v GATE_INIT=$(PWR_INIT) \
+	  GATE_VCD_FROM=$$1 GATE_VCD_TO=$$2 > $$dir/replay.log 2>&1 || \
 	  { grep -v 'sorry: ifnone' $$dir/replay.log | tail -n 30; exit 1; }; \
-	echo "wall $$load replay $$(( $$(date +%s) - start ))" >> $$dir/steps.tmp; \
-	for u in $(PWR_UNITS); do \
-	  start=$$(date +%s); \
-	  results=$(PWR_LAYOUTS)/pnr_$$u/results/ihp-sg13g2/$$u/base; \
-	  instance=u_$$(echo $$u | sed -e 's/^al_pwr_/al_/' -e 's/^al_//'); \
-	  PWR_LIBS="$(PWR_LIBS)" PWR_ODB=$$results/6_final.odb PWR_SDC=$$results/6_final.sdc \
-	    PWR_SPEF=$$results/6_final.spef PWR_VCD=$$dir/$(PWR_MIXED)/$$u.vcd \
-	    PWR_SCOPE=al_top_replay_tb/u_dut/$$instance PWR_OUT=$$dir/$$u \
-	    openroad -no_splash -exit syn/pnr/power.tcl > $$dir/$$u.log 2>&1 || \
-	    { tail -n 20 $$dir/$$u.log; exit 1; }; \
-	  echo "wall $$load sta_$$u $$(( $$(date +%s) - start ))" >> $$dir/steps.tmp; \
-	  echo "pnr-power: $$u at $$load, report_power in $$dir/$$u.rpt"; \
-	done; \
-	mv $$dir/steps.tmp $@
+	echo "wall $$load/$$unit replay $$(( $$(date +%s) - start ))" >> $$dir.steps; \
+	start=$$(date +%s); \
+	PWR_LIBS="$(PWR_LIBS)" PWR_ODB=$$results/6_final.odb PWR_SDC=$$results/6_final.sdc \
+	  PWR_SPEF=$$results/6_final.spef PWR_VCD=$$dir/gate/$${unit}_init$(PWR_INIT)/$$unit.vcd \
+	  PWR_SCOPE=al_top_replay_tb/u_dut/$$instance PWR_OUT=$(PWR_OUT)/$* \
+	  openroad -no_splash -exit syn/pnr/power.tcl > $$dir.log 2>&1 || \
+	  { tail -n 20 $$dir.log; exit 1; }; \
+	echo "wall $$load/$$unit sta $$(( $$(date +%s) - start ))" >> $$dir.steps; \
+	echo "pnr-power: $$unit at $$load, report_power in $$dir.rpt"

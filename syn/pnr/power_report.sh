@@ -11,19 +11,27 @@ max_ratio=$6
 
 {
   for load in "$low" "$full"; do
-    [ -f "$out/$load/steps.txt" ] || { echo "missing $out/$load/steps.txt"; exit 1; }
-    cat "$out/$load/steps.txt"
     for unit in $units; do
-      f=$out/$load/$unit.txt
-      [ -f "$f" ] || { echo "missing $f"; exit 1; }
-      awk -v unit="$unit" -v load="$load" '{ print "figure", unit, load, $1, $2 }' "$f"
+      for f in "$out/$load/$unit.steps" "$out/$load/$unit.txt"; do
+        [ -f "$f" ] || { echo "missing $f"; exit 1; }
+      done
+      cat "$out/$load/$unit.steps"
+      awk -v unit="$unit" -v load="$load" '{ print "figure", unit, load, $1, $2 }' \
+        "$out/$load/$unit.txt"
     done
   done
 } > "$out/power.raw" || { cat "$out/power.raw"; exit 1; }
 
 awk -v units="$units" -v low="$low" -v full="$full" -v min_annotated="$min_annotated" \
   -v max_ratio="$max_ratio" '
-  $1 == "window" { window[$2] = $3 " to " $4; next }
+  $1 == "window" {
+    if (($2 in window) && window[$2] != $3 " to " $4) {
+      print "power report: the runs of " $2 " differ in their window"
+      bad = 1
+    }
+    window[$2] = $3 " to " $4
+    next
+  }
   $1 == "wall" { walls = walls sprintf("wall %s %s %d s\n", $2, $3, $4); next }
   $1 == "figure" { value[$2, $3, $4] = $5; seen[$2, $3, $4] = 1; next }
   { print "power report: unparsed line: " $0; bad = 1 }
