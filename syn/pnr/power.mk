@@ -16,6 +16,15 @@ PWR_INIT := 0
 
 pwr_results = $(PWR_LAYOUTS)/pnr_$(1)/results/ihp-sg13g2/$(1)/base
 
+# The routed layout, or with PWR_STAGE=4_cts the one after clock tree
+# synthesis, whose netlist is written here and whose wires are estimated
+PWR_STAGE ?= 6_final
+ifeq ($(PWR_STAGE),6_final)
+PWR_FILES := odb v spef sdc
+else
+PWR_FILES := odb sdc
+endif
+
 # Full load first, because its replays take longest
 PWR_FIGURES := $(foreach l,$(PWR_FULL) $(PWR_LOW),$(foreach u,$(PWR_UNITS),$(PWR_OUT)/$(l)/$(u).txt))
 
@@ -29,15 +38,15 @@ pnr-power: $(PWR_FIGURES)
 # gate-vectors uses, so parallel runs find it up to date
 pwr-check:
 	@[ -n "$(PWR_UNITS)" ] || { echo "FAIL pnr-power: PWR_UNITS is empty"; exit 1; }
-	@for u in $(PWR_UNITS); do for f in odb v spef sdc; do \
-	  [ -f $(call pwr_results,$$u)/6_final.$$f ] || \
-	    { echo "FAIL pnr-power: no $(call pwr_results,$$u)/6_final.$$f"; exit 1; }; \
+	@for u in $(PWR_UNITS); do for f in $(PWR_FILES); do \
+	  [ -f $(call pwr_results,$$u)/$(PWR_STAGE).$$f ] || \
+	    { echo "FAIL pnr-power: no $(call pwr_results,$$u)/$(PWR_STAGE).$$f"; exit 1; }; \
 	done; done
 	@rm -rf $(PWR_OUT)
 	@$(MAKE) --no-print-directory tb-build TB_JOBS=$(GATE_JOBS)
 
 # One unit at one load: vectors to find the window, the replay with that unit
-# as its routed netlist writing its VCD, then OpenSTA. The replay records the
+# as its netlist writing its VCD, then OpenSTA. The replay records the
 # vectors again from the same seed, so the window holds.
 $(PWR_OUT)/%.txt: pwr-check pwr-force
 	@set -e; load=$(*D); unit=$(*F); dir=$(PWR_OUT)/$*; \
@@ -45,6 +54,14 @@ $(PWR_OUT)/%.txt: pwr-check pwr-force
 	instance=u_$$(echo $$unit | sed -e 's/^al_pwr_/al_/' -e 's/^al_//'); \
 	mkdir -p $$dir; \
 	start=$$(date +%s); \
+	netlist=$$results/6_final.v; spef=$$results/6_final.spef; \
+	if [ $(PWR_STAGE) != 6_final ]; then \
+	  netlist=$$dir/$(PWR_STAGE).v; spef=placement; \
+	  PWR_LIBS="$(PWR_LIBS)" PWR_ODB=$$results/$(PWR_STAGE).odb PWR_WRITE_NETLIST=$$netlist \
+	    PWR_SDC=- PWR_SPEF=- PWR_VCD=- PWR_SCOPE=- PWR_OUT=- \
+	    openroad -no_splash -exit syn/pnr/power.tcl > $$dir/netlist.log 2>&1 || \
+	    { tail -n 20 $$dir/netlist.log; exit 1; }; \
+	fi; \
 	$(MAKE) --no-print-directory gate-vectors BUILD=$$dir GATE_TEST=$$load > $$dir/vectors.log 2>&1 || \
 	  { tail -n 20 $$dir/vectors.log; exit 1; }; \
 	window=$$(awk '/^power-window / { print $$2, $$3 }' $$dir/gate/$${load}_vectors.log); \
@@ -52,17 +69,17 @@ $(PWR_OUT)/%.txt: pwr-check pwr-force
 	set -- $$window; \
 	echo "window $$load $$1 $$2" > $$dir.steps; \
 	echo "wall $$load/$$unit vectors $$(( $$(date +%s) - start ))" >> $$dir.steps; \
-	echo "pnr-power: $$unit at $$load, cycles $$1 to $$2, replay with the routed netlist"; \
+	echo "pnr-power: $$unit at $$load, cycles $$1 to $$2, replay with the $(PWR_STAGE) netlist"; \
 	start=$$(date +%s); \
 	$(MAKE) --no-print-directory gate-mixed BUILD=$$dir GATE_TEST=$$load GATE_UNITS=$$unit \
-	  GATE_UNIT_NETLISTS=$$results/6_final.v GATE_INIT=$(PWR_INIT) \
+	  GATE_UNIT_NETLISTS=$$netlist GATE_INIT=$(PWR_INIT) \
 	  GATE_VCD_FROM=$$1 GATE_VCD_TO=$$2 > $$dir/replay.log 2>&1 || \
 	  { grep -v 'sorry: ifnone' $$dir/replay.log | tail -n 30; exit 1; }; \
 	echo "wall $$load/$$unit replay $$(( $$(date +%s) - start ))" >> $$dir.steps; \
 	start=$$(date +%s); \
-	PWR_LIBS="$(PWR_LIBS)" PWR_ODB=$$results/6_final.odb PWR_SDC=$$results/6_final.sdc \
-	  PWR_SPEF=$$results/6_final.spef PWR_VCD=$$dir/gate/$${unit}_init$(PWR_INIT)/$$unit.vcd \
-	  PWR_SCOPE=al_top_replay_tb/u_dut/$$instance PWR_OUT=$(PWR_OUT)/$* \
+	PWR_LIBS="$(PWR_LIBS)" PWR_ODB=$$results/$(PWR_STAGE).odb \
+	  PWR_SDC=$$results/$(PWR_STAGE).sdc PWR_SPEF=$$spef \
+	  PWR_VCD=$$dir/gate/$${unit}_init$(PWR_INIT)/$$unit.vcd PWR_SCOPE=al_top_replay_tb/u_dut/$$instance PWR_OUT=$(PWR_OUT)/$* \
 	  openroad -no_splash -exit syn/pnr/power.tcl > $$dir.log 2>&1 || \
 	  { tail -n 20 $$dir.log; exit 1; }; \
 	echo "wall $$load/$$unit sta $$(( $$(date +%s) - start ))" >> $$dir.steps; \

@@ -1,4 +1,4 @@
-# Power of one routed unit at the typical corner, from one gate-level VCD
+# Power of one laid-out unit at the typical corner, from one gate-level VCD
 foreach name {PWR_LIBS PWR_ODB PWR_SDC PWR_SPEF PWR_VCD PWR_SCOPE PWR_OUT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts "power: $name is not set"
@@ -7,13 +7,27 @@ foreach name {PWR_LIBS PWR_ODB PWR_SDC PWR_SPEF PWR_VCD PWR_SCOPE PWR_OUT} {
 }
 set out $::env(PWR_OUT)
 
-# Typical libraries, then the routed database and its parasitics
+# Typical libraries and the unit's database
 foreach lib $::env(PWR_LIBS) {
   read_liberty $lib
 }
 read_db $::env(PWR_ODB)
+
+# Netlist of a stage before routing, for the replay
+if {[info exists ::env(PWR_WRITE_NETLIST)]} {
+  write_verilog $::env(PWR_WRITE_NETLIST)
+  exit 0
+}
+
+# Extracted parasitics after routing, or the platform's wire RC on the
+# placement before it (PWR_SPEF set to placement)
 read_sdc $::env(PWR_SDC)
-read_spef $::env(PWR_SPEF)
+if {$::env(PWR_SPEF) eq "placement"} {
+  source $::env(FLOW_HOME)/platforms/ihp-sg13g2/setRC.tcl
+  estimate_parasitics -placement
+} else {
+  read_spef $::env(PWR_SPEF)
+}
 set_propagated_clock [all_clocks]
 
 # Activity, and how much of the netlist it reached
@@ -47,6 +61,7 @@ foreach inst $gates {
 
 set summary [open $out.txt w]
 puts $summary "corner typ_1p20V_25C"
+puts $summary "parasitics [expr {$::env(PWR_SPEF) eq "placement" ? "placement" : "spef"}]"
 puts $summary "vcd_pins $annotated"
 puts $summary "unannotated_pins $unannotated"
 foreach group $groups {

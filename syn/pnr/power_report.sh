@@ -51,8 +51,17 @@ awk -v units="$units" -v low="$low" -v full="$full" -v min_annotated="$min_annot
     n = split(units, unit, " ")
     loads[1] = low
     loads[2] = full
-    printf "Typical corner (1.20 V, 25 C), mW, activity over cycles %s (%s) and %s (%s)\n",
-      window[low], low, window[full], full
+    parasitics = value[unit[1], full, "parasitics"]
+    if (parasitics == "spef") {
+      parasitics = "extracted parasitics"
+    } else if (parasitics == "placement") {
+      parasitics = "wires estimated on the placement"
+    } else {
+      print "power report: no parasitics line for " unit[1]
+      bad = 1
+    }
+    printf "Typical corner (1.20 V, 25 C), %s, mW, activity over cycles %s (%s) and %s (%s)\n",
+      parasitics, window[low], low, window[full], full
     printf "%-10s %-13s %9s %9s %7s %10s %9s %9s %9s %11s %11s\n", "unit", "load", "total",
       "clock", "share", "clock gate", "sequent.", "combin.", "macro", "VCD pins", "unannotated"
     for (l = 1; l <= 2; l++) {
