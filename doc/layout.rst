@@ -266,11 +266,166 @@ Icarus prints a "sorry" line for every edge-sensitive ``ifnone`` path in
 the cell models. Those are timing paths only and are not used with
 ``-gno-specify``.
 
+Power
+-----
+
+``make pnr-power`` gives the power of laid-out units at 10% and at full
+load. It replays two top-level tests on al_top with one unit replaced by
+its netlist from the layout, records that unit's switching and lets
+OpenSTA's ``report_power`` read it on the unit's database. For example
+
+.. code-block:: sh
+
+   make -j2 pnr-power PWR_UNITS="al_enc al_dec"
+
+reads the routed layouts in ``build/pnr_al_enc`` and ``build/pnr_al_dec``.
+``PWR_LAYOUTS`` names another folder that holds the ``pnr_<unit>``
+layouts, and with ``-j2`` two replays run side by side.
+
+Both tests send 1,500-byte packets (1,518-byte frames) both ways at once
+under AES-256-GCM with a 1,492-byte black MTU, through the same code as
+``make throughput``. The activity window opens 4,096 cycles after the
+first packet, which is after reset and configuration, and it spans whole
+packet periods, so the two loads can be compared by their average power.
+Traffic goes on past the end of the window.
+
+=================  =====  =======  ===================================
+Test               Load   Packets  Activity window
+=================  =====  =======  ===================================
+``power_load10``   10%    8        5 packet periods, 19,686 cycles
+``power_full``     100%   28       10 packet periods, 3,937 cycles
+=================  =====  =======  ===================================
+
+The full-load window is the shorter one because a busy netlist replays
+at only about 10 cycles a second in Icarus. Idle inputs hold their last
+value in these two tests, as a MAC's do. The other tests drive random data
+on idle cycles to catch sampling bugs, and here that data would show up as
+switching in the units.
+
+Each unit goes through three steps at each load:
+
+#. The Verilator testbench runs the test and records al_top's pins every
+   cycle (``make gate-vectors``).
+#. ``make gate-mixed`` replays the recording in Icarus on the al_top RTL
+   with the unit replaced by its netlist and every flop starting at 0
+   (``GATE_INIT=0``). It checks al_top's outputs against the recording
+   and writes a VCD of the unit over the window.
+#. ``syn/pnr/power.tcl`` reads the typical Liberty files, the unit's
+   database, constraints and parasitics, reads the VCD with
+   ``read_vcd -scope al_top_replay_tb/u_dut/u_<unit>`` and runs
+   ``report_power``.
+
+Power is given at the typical corner, 1.20 V and 25 C
+(``sg13g2_stdcell_typ_1p20V_25C.lib`` and the SRAM macros'
+``typ_1p20V_25C`` files), with the clock propagated through the clock
+tree. The Clock group of ``report_power`` holds the clock tree buffers and
+the unit's clock gate (``sg13g2_lgcp_1``), and the clock gate is also
+given alone. The clock pins of the flops count in the Sequential group.
+
+By default the routed layout is read (``6_final.v``, ``6_final.odb``,
+``6_final.sdc`` and ``6_final.spef``). With ``PWR_STAGE=4_cts`` the layout
+after clock tree synthesis is read instead. Its netlist is written from
+``4_cts.odb``, and its wire parasitics are estimated on the placement with
+the platform's RC values, so the clock tree and hold buffers are there but
+the routed wires are not.
+
+Every unit is laid out alone, so the block's figure is the sum over the
+units in ``PWR_UNITS``, and the ratio is that sum at 10% load over the sum
+at full load. Units without a layout are left out of both sums. The
+summary goes to ``build/power/power.rpt`` and each unit's
+``report_power`` output to ``build/power/<test>/<unit>.rpt``. The target
+fails on
+
+* a missing layout file, a failed test or replay, or a missing figure,
+* a VCD that annotates fewer than 95% of the unit's pins
+  (``PWR_MIN_ANNOTATED``), as counted by ``report_activity_annotation``,
+* a ratio above 0.30, the target.
+
+These are the figures of al_enc and al_dec after clock tree synthesis,
+from ``make -j2 pnr-power PWR_STAGE=4_cts``, in mW:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Load
+     - Total
+     - Clock group
+     - Clock share
+     - Clock gate
+     - Sequential
+     - Combinational
+     - Macro
+   * - al_enc
+     - 10%
+     - 4.33
+     - 1.92
+     - 44%
+     - 0.002
+     - 2.26
+     - 0.12
+     - 0.03
+   * - al_dec
+     - 10%
+     - 6.85
+     - 2.06
+     - 30%
+     - 0.002
+     - 4.55
+     - 0.18
+     - 0.07
+   * - Sum
+     - 10%
+     - 11.18
+     - 3.98
+     - 36%
+     - 0.004
+     -
+     -
+     -
+   * - al_enc
+     - 100%
+     - 22.36
+     - 6.38
+     - 29%
+     - 0.006
+     - 12.71
+     - 1.22
+     - 2.06
+   * - al_dec
+     - 100%
+     - 46.16
+     - 11.62
+     - 25%
+     - 0.007
+     - 26.01
+     - 1.78
+     - 6.75
+   * - Sum
+     - 100%
+     - 68.52
+     - 18.00
+     - 26%
+     - 0.012
+     -
+     -
+     -
+
+The ratio is 0.163 against the target of at most 0.30. The VCDs annotated
+every pin of both netlists (78,359 for al_enc and 93,408 for al_dec).
+The run took 19 minutes on two cores, most of it in the two full-load
+replays (13 and 14 minutes). The 10% replays took 4 and 5 minutes and
+OpenSTA about 15 seconds a unit.
+
+al_gcm, which holds the eight AES lanes, has not been laid out, so it is
+in neither sum, and neither are al_frg, al_sad, al_ras and al_pwr_csr.
+
 Not run
 -------
 
 No netlist of al_top has been through ``make gate``, and no top-level test
 has been run on a netlist. ``make pnr`` has not been run on al_top, al_enc,
-al_gcm, al_sad, al_ras or al_pwr_csr. Power from ``report_power`` with
-activity from a gate-level run is not part of ``make pnr`` yet. The PDK's
-KLayout DRC and LVS decks have not been run on the layouts.
+al_gcm, al_sad, al_ras or al_pwr_csr. ``make pnr-power`` has been run on
+the al_enc and al_dec layouts after clock tree synthesis only, not on
+routed layouts. The PDK's KLayout DRC and LVS decks have not been run on
+the layouts.
