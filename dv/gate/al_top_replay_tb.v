@@ -162,6 +162,7 @@ module al_top_replay_tb;
   integer vcd_from;
   integer vcd_to;
   integer max_cycles;
+  integer progress;
   reg [8*8-1:0] x_data;
   reg x_reset;
   reg x_idle;
@@ -342,6 +343,7 @@ module al_top_replay_tb;
     if (!$value$plusargs("vcd_from=%d", vcd_from)) vcd_from = 0;
     if (!$value$plusargs("vcd_to=%d", vcd_to)) vcd_to = -1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
+    if (!$value$plusargs("progress=%d", progress)) progress = 0;
     if (!$value$plusargs("x_data=%s", x_data)) x_data = "reset";
     if (x_data != "reset" && x_data != "idle" && x_data != "none") begin
       $fatal(1, "replay: +x_data=%0s is not reset, idle or none", x_data);
@@ -369,6 +371,10 @@ module al_top_replay_tb;
       if (cycle >= max_cycles) begin
         $display("FAIL replay: watchdog, more than %0d cycles", max_cycles);
         $fatal(1);
+      end
+      if (progress > 0 && cycle % progress == 0) begin
+        $display("progress: cycle %0d, %0d mismatches", cycle, errors);
+        $fflush;
       end
       if (vcd_path != 0 && cycle == vcd_from) start_dump;
       if (vcd_path != 0 && cycle == vcd_to) begin

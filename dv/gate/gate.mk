@@ -25,7 +25,7 @@ GATE_DATA_X ?= reset
 GATE_ICARUS = iverilog -g2012 -gno-specify $(INCLUDES) -Idv/gate -s al_top_replay_tb -o $(1) \
 	$(2) > $(1).log 2>&1 || { grep -v 'sorry: ifnone' $(1).log | head -40; exit 1; }
 GATE_VECTORS = $(GATE_OUT)/$(GATE_TEST)_$(GATE_SEED).vec
-GATE_REPLAY = vvp -n $(1) +vectors=$(GATE_VECTORS) +x_data=$(GATE_DATA_X) $(2) > $(3) 2>&1; rc=$$?; \
+GATE_REPLAY = vvp -n $(1) +vectors=$(GATE_VECTORS) +x_data=$(GATE_DATA_X) +progress=1000 $(2) > $(3) 2>&1; rc=$$?; \
 	grep -E '^(replay|PASS|FAIL)' $(3) | head -30; \
 	[ $$rc -eq 0 ] && grep -q '^PASS replay' $(3)
 
@@ -83,12 +83,12 @@ gate-vectors:
 
 # Replay of the test on the synthesized al_top netlist
 gate-top: gate-vectors $(GATE_NETLIST) $(GATE_UDP)
-	awk -v top=al_top -f dv/gate/vector_ports.awk $(GATE_NETLIST) > $(GATE_OUT)/al_top_ports.v
-	$(call GATE_ICARUS,$(GATE_OUT)/al_top_replay,-DAL_REPLAY_DUT=al_top_ports \
-	  dv/gate/al_top_replay_tb.v $(GATE_OUT)/al_top_ports.v $(GATE_NETLIST) $(GATE_MODELS))
+	awk -v top=al_top -f dv/gate/vector_ports.awk $(GATE_NETLIST) > $(GATE_OUT)/al_top_init$(GATE_INIT)_ports.v
+	$(call GATE_ICARUS,$(GATE_OUT)/al_top_init$(GATE_INIT),-DAL_REPLAY_DUT=al_top_ports \
+	  dv/gate/al_top_replay_tb.v $(GATE_OUT)/al_top_init$(GATE_INIT)_ports.v $(GATE_NETLIST) $(GATE_MODELS))
 	start=$$(date +%s); \
-	$(call GATE_REPLAY,$(GATE_OUT)/al_top_replay,,$(GATE_OUT)/al_top_replay.log); rc=$$?; \
-	echo "gate: al_top netlist, $(GATE_TEST), $$(( $$(date +%s) - start )) s"; exit $$rc
+	$(call GATE_REPLAY,$(GATE_OUT)/al_top_init$(GATE_INIT),,$(GATE_OUT)/al_top_init$(GATE_INIT).run.log); \
+	rc=$$?; echo "gate: al_top netlist, $(GATE_TEST), $$(( $$(date +%s) - start )) s"; exit $$rc
 
 # The same replay on the RTL, to separate bench from netlist
 gate-rtl: gate-vectors rtl/all.f
