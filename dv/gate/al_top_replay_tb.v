@@ -162,6 +162,7 @@ module al_top_replay_tb;
   integer vcd_from;
   integer vcd_to;
   integer max_cycles;
+  integer progress;
   reg [8*8-1:0] x_data;
   reg x_reset;
   reg x_idle;
@@ -210,12 +211,18 @@ module al_top_replay_tb;
     reg [63:0] black;
     reg [63:0] exc;
     reg [63:0] apb_read;
+    reg [63:0] red_data;
+    reg [63:0] black_data;
+    reg [63:0] exc_data;
     begin
       all = {64{1'b1}};
       red = {64{rec_m_red_tvalid}};
       black = {64{rec_m_black_tvalid}};
       exc = {64{rec_m_exc_tvalid}};
       apb_read = {64{rec_psel & rec_penable & rec_pready & ~rec_pwrite}};
+      red_data = red & keep_mask(rec_m_red_tkeep);
+      black_data = black & keep_mask(rec_m_black_tkeep);
+      exc_data = exc & keep_mask(rec_m_exc_tkeep);
       compare("s_red_tready", rec_s_red_tready, s_red_tready, all);
       compare("m_red_tvalid", rec_m_red_tvalid, m_red_tvalid, all);
       compare("s_black_tready", rec_s_black_tready, s_black_tready, all);
@@ -224,16 +231,15 @@ module al_top_replay_tb;
       compare("pready", rec_pready, pready, all);
       compare("pslverr", rec_pslverr, pslverr, all);
       compare("irq", rec_irq, irq, all);
-      compare("m_red_tdata", rec_m_red_tdata, m_red_tdata, red & keep_mask(rec_m_red_tkeep));
+      compare("m_red_tdata", rec_m_red_tdata, m_red_tdata, red_data);
       compare("m_red_tkeep", rec_m_red_tkeep, m_red_tkeep, red);
       compare("m_red_tlast", rec_m_red_tlast, m_red_tlast, red);
       compare("m_red_tuser", rec_m_red_tuser, m_red_tuser, red);
-      compare("m_black_tdata", rec_m_black_tdata, m_black_tdata, black & keep_mask(rec_m_black_tkeep
-              ));
+      compare("m_black_tdata", rec_m_black_tdata, m_black_tdata, black_data);
       compare("m_black_tkeep", rec_m_black_tkeep, m_black_tkeep, black);
       compare("m_black_tlast", rec_m_black_tlast, m_black_tlast, black);
       compare("m_black_tuser", rec_m_black_tuser, m_black_tuser, black);
-      compare("m_exc_tdata", rec_m_exc_tdata, m_exc_tdata, exc & keep_mask(rec_m_exc_tkeep));
+      compare("m_exc_tdata", rec_m_exc_tdata, m_exc_tdata, exc_data);
       compare("m_exc_tkeep", rec_m_exc_tkeep, m_exc_tkeep, exc);
       compare("m_exc_tlast", rec_m_exc_tlast, m_exc_tlast, exc);
       compare("prdata", rec_prdata, prdata, apb_read);
@@ -342,6 +348,7 @@ module al_top_replay_tb;
     if (!$value$plusargs("vcd_from=%d", vcd_from)) vcd_from = 0;
     if (!$value$plusargs("vcd_to=%d", vcd_to)) vcd_to = -1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
+    if (!$value$plusargs("progress=%d", progress)) progress = 0;
     if (!$value$plusargs("x_data=%s", x_data)) x_data = "reset";
     if (x_data != "reset" && x_data != "idle" && x_data != "none") begin
       $fatal(1, "replay: +x_data=%0s is not reset, idle or none", x_data);
@@ -369,6 +376,10 @@ module al_top_replay_tb;
       if (cycle >= max_cycles) begin
         $display("FAIL replay: watchdog, more than %0d cycles", max_cycles);
         $fatal(1);
+      end
+      if (progress > 0 && cycle % progress == 0) begin
+        $display("progress: cycle %0d, %0d mismatches", cycle, errors);
+        $fflush;
       end
       if (vcd_path != 0 && cycle == vcd_from) start_dump;
       if (vcd_path != 0 && cycle == vcd_to) begin
