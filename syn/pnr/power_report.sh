@@ -94,8 +94,8 @@ awk -v units="$units" -v low="$low" -v full="$full" -v min_annotated="$min_annot
       exit 1
     }
     ratio = sum[low] / sum[full]
-    printf "ratio %.3f (%s over %s, sum of %d units laid out alone, limit %.2f)\n", ratio, low, full,
-      n, max_ratio
+    printf "ratio %.3f (%s over %s, summed over the units laid out alone: %s; limit %.2f)\n",
+      ratio, low, full, units, max_ratio
     printf "%s", walls
     if (ratio > max_ratio) {
       printf "power report: ratio %.3f above %.2f\n", ratio, max_ratio
