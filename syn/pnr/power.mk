@@ -1,4 +1,4 @@
-# Power of routed units at 10% and at full load, from a gate-level replay, outside CI
+# Power of laid-out units at 10% and at full load, from a gate-level replay, outside CI
 
 PWR_UNITS ?= al_enc al_dec
 PWR_LAYOUTS ?= $(BUILD)
