@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdarg>
+#include <cstdio>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -202,6 +203,7 @@ class Env {
   uint64_t watchdog = 60000;
   int errors = 0;
   bool loopback = false;  // black out frames go back into black in
+  bool hold_idle = false;  // idle inputs keep their last value instead of random data
 
   Source red_in;
   Source black_in;
@@ -288,6 +290,7 @@ class Env {
   uint64_t last_idle_ = 0;    // last cycle with no input queued
   bool apb_trace_ = false;
   bool verbose_ = false;
+  FILE* vectors_ = nullptr;  // +vectors=<file>, pins of every cycle for the replay testbench
 
   // scoreboards
   uint64_t next_id_ = 1;
@@ -308,6 +311,7 @@ class Env {
 
   void drive();
   void sample();
+  void record();
   uint32_t apb_access(bool is_write, uint16_t addr, uint32_t data, bool* slverr);
   void collect_exceptions();
   void apply_out_cmd(const OutEntry& c);
