@@ -271,11 +271,18 @@ module al_dec_check (
     end
   end
 
+  // The checksum accumulator is reset because its first load keeps the old
+  // value under a mask, which a netlist started from unknown state cannot clear
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csum_valid_q <= 1'b0;
+      acc_q <= {CSUM_W{1'b0}};
     end else begin
       csum_valid_q <= pt_fire && past_hdr;
+      if (csum_valid_q) begin
+        acc_q <= (csum_first_q ? {CSUM_W{1'b0}} : acc_q) +
+                 {{(CSUM_W - HALF_W - 2) {1'b0}}, csum_beat_q};
+      end
     end
   end
 
@@ -284,10 +291,6 @@ module al_dec_check (
       csum_first_q <= first_text;
       csum_beat_q  <= ({2'b00, csum_word[0]} + {2'b00, csum_word[1]}) +
                       ({2'b00, csum_word[2]} + {2'b00, csum_word[3]});
-    end
-    if (csum_valid_q) begin
-      acc_q <= (csum_first_q ? {CSUM_W{1'b0}} : acc_q) +
-               {{(CSUM_W - HALF_W - 2) {1'b0}}, csum_beat_q};
     end
     if (pt_fire && first_text) begin
       inner_ver_q <= gcm_iesp_tdata[7:4];

@@ -300,6 +300,16 @@ module al_enc_ingress (
   assign enc_in_s1_trunc = enc_in_s1_last_q &&
       (enc_in_s1_bytes < {{(AL_LEN_W - IHL_W - 2) {1'b0}}, enc_in_s1_ihl, 2'b00});
 
+  // The checksum sum is reset because its first load keeps the old value
+  // under a mask, which a netlist started from unknown state cannot clear
+  always @(posedge wclk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_in_sum_q <= {SUM_W{1'b0}};
+    end else if (enc_in_s1_valid_q) begin
+      enc_in_sum_q <= enc_in_s1_sum;
+    end
+  end
+
   always @(posedge wclk or negedge rst_n) begin
     if (!rst_n) begin
       enc_in_hdr_done_q <= 1'b0;
@@ -315,7 +325,6 @@ module al_enc_ingress (
   always @(posedge wclk) begin
     if (enc_in_s1_valid_q) begin
       enc_in_bytes_q <= enc_in_s1_bytes;
-      enc_in_sum_q   <= enc_in_s1_sum;
       enc_in_fixed_q <= enc_in_s1_fixed;
       if (enc_in_s1_first_q) begin
         enc_in_version_q <= enc_in_s1_data_q[VERSION_LSB+:IHL_W];
