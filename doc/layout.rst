@@ -266,6 +266,62 @@ Icarus prints a "sorry" line for every edge-sensitive ``ifnone`` path in
 the cell models. Those are timing paths only and are not used with
 ``-gno-specify``.
 
+Gate-level replay of a top-level test
+-------------------------------------
+
+A top-level test can be run again on a netlist. The Verilator testbench
+records the pins of every cycle with ``+vectors=<file>``, and
+``dv/gate/al_top_replay_tb.v`` drives the same inputs in Icarus with the
+PDK's cell and SRAM models and compares every output just before the
+rising edge. The control outputs (``s_red_tready``, ``s_black_tready``,
+``m_red_tvalid``, ``m_black_tvalid``, ``m_exc_tvalid``, ``pready``,
+``pslverr`` and ``irq``) must match in every cycle from the second cycle of
+reset, and an unknown value counts as a mismatch. Data outputs are compared
+in the bytes marked by ``tkeep`` while ``tvalid`` is high, and ``prdata``
+in the last cycle of an APB read. Every flop starts unknown and the data
+inputs are unknown while ``rst_n`` is low, so the run also repeats the
+reset check.
+
+``make gate GATE_TOP=al_top`` records ``smoke`` at seed 7 and replays it
+on ``build/syn/netlist.v``, which ``make netlist`` writes with the Yosys
+step of ``make synth`` alone (about 26 minutes). ``make gate-rtl`` replays
+the same recording on the RTL. With ``GATE_UNITS`` and
+``GATE_UNIT_NETLISTS`` the listed units are read as netlists inside the
+RTL of al_top, and each run writes a VCD of one unit's instance from cycle
+``GATE_VCD_FROM`` up to ``GATE_VCD_TO`` for power analysis.
+``GATE_INIT=0`` starts every flop at zero. The replay does not join CI,
+because the netlist alone takes longer to synthesize than CI's budget
+allows on two cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Run and result
+     - Make target
+   * - al_top after synthesis (343,113 cells, 64,423 flops, 17 clock
+       gates, 46 SRAM macros)
+     - ``smoke`` at seed 7, 8,078 cycles, from unknown state: every output
+       as recorded, 495 s in Icarus; ``registers``, 8,120 cycles, the
+       same in 355 s
+     - ``make gate GATE_TOP=al_top``
+   * - al_enc and al_dec from the layout flow's synthesis, inside the al_top
+       RTL
+     - ``smoke`` failed from unknown state, at cycle 4260 in al_enc
+       (``s_red_tready`` unknown) and at cycle 4318 in al_dec
+       (``m_red_tvalid`` low), and passed with every flop starting at 0 or
+       at 1. Each header checksum accumulator kept its old value under a
+       mask at its first load, and the netlist could not clear an unknown
+       that way. Both accumulators are reset since, but the layouts here
+       predate that, so power runs on them use ``GATE_INIT=0``.
+     - ``make gate GATE_UNITS=... GATE_UNIT_NETLISTS=... GATE_INIT=0``
+
+The first al_top row was taken on the RTL before the timing changes of
+al_gcm, al_ras and al_sad. The netlist runs at about a minute per 1,000
+cycles in Icarus, so ``loopback_post`` (50,998 cycles) was replayed on the
+RTL only (56 minutes). The bench catches a flipped ``s_red_tready`` and a
+wrong ``m_red_tdata`` byte planted in a copy of the recording.
+
 Power
 -----
 
