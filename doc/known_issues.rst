@@ -15,22 +15,23 @@ Features not built yet
    * - Item
      - Reason and state
    * - ``make pnr`` for most units
-     - The layout flow runs and passes on al_frg only. The al_dec layout
-       crashed the global router in its repair step (GRT-0183, a heap
-       underflow in 3D maze routing). With that repair skipped, global
-       routing showed -0.03 ns setup from a register to the
-       ``dec_exc_data`` port and -0.38 ns hold at SRAM data inputs at the
-       slow corner, and the run was stopped in detailed routing. al_top,
-       al_enc, al_gcm, al_sad, al_ras and al_pwr_csr have not been laid
-       out, because each takes well over an hour on the shared machine.
-   * - Gate-level run of al_top
-     - ``make gate`` has checked the reset of the al_frg and al_dec
-       netlists only. No al_top netlist has been through it, and no
-       top-level test has been run on a netlist.
-   * - Power figure at 10% load
-     - ``report_power`` with activity from a gate-level run is not part of
-       ``make pnr`` yet, so the 30% target is not measured. The lane and
-       wake targets are measured by ``make power``.
+     - The layout flow passes on al_frg whole (``make pnr PNR_TOP=al_frg
+       PNR_FILES=rtl/frg.f``). al_dec and al_enc are described in
+       :doc:`layout`. al_top, al_gcm, al_sad, al_ras and al_pwr_csr have
+       not been laid out: al_gcm and al_ras are above 90,000 cells, and a
+       unit of 20,000 cells with macros takes about two hours on the shared
+       machine, most of it in pin access and detailed routing.
+   * - Routed power of the whole block
+     - ``make pnr-power`` measures laid-out units only, so al_gcm, whose
+       eight AES lanes are the largest load, and al_sad, al_ras and
+       al_pwr_csr are in neither sum. The figures in :doc:`layout` are for
+       al_enc, al_dec and al_frg.
+   * - Gate-level runs of long tests
+     - ``make gate GATE_TOP=al_top`` replays ``smoke`` and ``registers`` on
+       the synthesized netlist. Longer tests were replayed on the RTL only,
+       because Icarus needs about a minute per 1,000 cycles of the whole
+       netlist. The netlist is of the RTL before the last timing changes of
+       al_gcm, al_ras and al_sad, and no routed al_top netlist exists.
    * - DRC and LVS sign-off
      - The PDK's KLayout DRC and LVS decks have not been run on a layout.
 
@@ -76,8 +77,9 @@ slow corner with the block's 5 ns port budgets.
        to register the unit has +0.72 ns.
    * - Whole-design timing
      - The whole block synthesizes (``make synth``), but its placement has
-       not finished on the shared machine, so there is no whole-design
-       slack figure.
+       not finished on the shared machine in two attempts. The second ran
+       for more than two hours and was still in electrical repair after
+       global placement, so there is no whole-design slack figure.
 
 Weaknesses
 ----------
@@ -123,6 +125,15 @@ Weaknesses
        clear. Reassembly runs under gating only at the reset hysteresis
        values, in ``ras_exhaust``, ``ras_64`` and the other reassembly
        tests.
+   * - Free-running clock in al_enc
+     - 268 of the 3,679 flops of al_enc are on the clock that is never
+       gated. They are the ingress FIFO's write side and its header parse,
+       which run on the free-running clock so that red in never waits for
+       a wake. Their clock tree takes about 1.5 mW at every load, a third
+       of the unit's figure at 10% load (OpenSTA on the
+       ``make pnr-power PWR_STAGE=4_cts`` output).
+   * - RAS_TIMEOUT or RAS_PRESCALE of 0
+     - No test sets either register to 0.
    * - Replay pipeline model holds two packets in al_dec
      - With three packets and the four-stage replay engine the model
        reached 741,016 states and its liveness check ran past five

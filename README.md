@@ -6,6 +6,11 @@ packets under AES-128-GCM or AES-256-GCM, fragments them to the modem's MTU,
 and checks, decrypts and strips ESP packets coming back. It is written in
 Verilog-2005 for one 80 MHz clock on IHP SG13G2.
 
+This is release 1.0. Every feature below is on main and checked by
+top-level tests ([doc/testplan.rst](doc/testplan.rst)). Timing closure and
+layout sign-off are not complete. The misses and their best figures are
+listed in [doc/known_issues.rst](doc/known_issues.rst).
+
 ```
               +--------+  ESP   +---------------------+ ESP+ICV +--------+
  red in ----->| al_enc |------->| al_gcm   out path   |-------->| al_frg |----> black out
@@ -75,6 +80,9 @@ compiler and OpenSSL's libcrypto headers (Debian package libssl-dev).
 | `make synth` | synthesis onto IHP SG13G2, placement and static timing at the slow and fast corners, of the whole block or of one unit with `SYN_TOP` and `SYN_FILES` (not in CI) |
 | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` | layout of one unit with the stock OpenROAD flow and its checks (not in CI) |
 | `make gate GATE_TOP=<unit>` | a unit's netlist in Icarus from unknown state, every control output known after reset (not in CI) |
+| `make netlist` | the Yosys step of `make synth` alone, writing `build/syn/netlist.v` (not in CI) |
+| `make gate GATE_TOP=al_top` | the `smoke` test recorded in Verilator and replayed on the al_top netlist in Icarus from unknown state, every output compared in every cycle (not in CI) |
+| `make pnr-power PWR_UNITS="<units>"` | power of laid-out units at 10% and full load from gate-level activity, with OpenSTA's `report_power` (not in CI) |
 
 Captures can be replayed with
 `build/sim/al_sim --red-in lan.pcap --black-in wan.pcap --sa sa.txt --out-dir run/`
@@ -84,7 +92,7 @@ format. The test inputs need Debian's python3-scapy and tshark.
 CI runs `.ci/run`, which installs what is missing and then runs
 `make lint elab`, `make formal`, `make mutants`, `make coverage` and
 `make test SEED=7`. It took 13.5 minutes on 8 cores shared with other jobs.
-`make synth`, `make pnr` and `make gate` stay out of CI. The block is far
+`make synth`, `make pnr`, `make gate`, `make netlist` and `make pnr-power` stay out of CI. The block is far
 past 40,000 cells, so `make pnr` lays out one unit at a time, and the
 timing figures of `make synth` are for units placed alone (see
 [doc/layout.rst](doc/layout.rst)).
@@ -105,15 +113,16 @@ in the first column.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, capture flow | 164 passed, 0 failed: seven unit testbenches (89 tests), 70 top-level tests and 5 capture cases | `make test SEED=7` |
+| Unit and top-level tests, capture flow | 186 passed, 0 failed: seven unit testbenches (89 tests), 92 top-level tests and 5 capture cases | `make test SEED=7` |
 | Replay models | 17,977,042 and 49,649 states, no error | `make model` |
 | Formal proofs | retirement order, both replay properties, page allocator and FIFO proved by induction | `make formal` |
 | Mutants | 29 of 30 killed, 1 proved equivalent with eqy | `make mutants` |
-| RTL coverage | 99.64% of lines and 98.82% of branches after 8 exclusions with reasons; every test-plan cover point hit, 1 more excluded as unreachable | `make coverage` |
-| Synthesis of the whole block on IHP SG13G2 | 343,113 cells (6.21 mm2 at the slow corner) and 46 SRAM macros; its placement has not been run to the end | `make synth` (Yosys step) |
-| Worst setup slack at 80 MHz, slow corner, units placed alone | al_enc +0.56 ns, al_dec +0.12 ns, al_frg +1.34 ns after layout; al_gcm -1.65 ns, al_ras -0.66 ns and al_sad -0.33 ns register to register (see the known issues) | `make synth SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
+| RTL coverage | 99.65% of lines and 99.02% of branches after 8 exclusions with reasons; every test-plan cover point hit, 1 more excluded as unreachable | `make coverage` |
+| Synthesis of the whole block on IHP SG13G2 | 343,113 cells (6.21 mm2 at the slow corner) and 46 SRAM macros, on the RTL before the last timing changes of al_gcm, al_ras and al_sad; its placement has not been run to the end | `make netlist` |
+| Worst setup slack at 80 MHz, slow corner, units placed alone | al_enc +0.56 ns, al_dec +0.12 ns, al_pwr_csr +0.20 ns; al_gcm -0.04 ns and al_sad -2.24 ns port to port only (+0.00 ns and +0.72 ns register to register); al_ras -0.86 ns register to register (see the known issues) | `make synth SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
 | Layout of al_frg, whole unit | 7,591 cells on a 638 x 638 um die, 7,784 of 7,784 nets routed, 0 DRC violations, setup +1.34 ns slow and +1.89 ns fast, hold +0.09 ns slow and +0.11 ns fast | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
 | Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists, al_dec synthesized netlist | `make gate GATE_TOP=al_frg` |
+| A top-level test on the al_top netlist from unknown state | `smoke` (8,078 cycles) and `registers` (8,120 cycles) match the RTL on every output in every cycle, on the netlist of the RTL before the last timing changes | `make gate GATE_TOP=al_top` |
 
 ## Known issues
 
