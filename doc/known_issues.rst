@@ -127,7 +127,7 @@ Weaknesses
        tests.
    * - Free-running clock in al_enc
      - 268 of the 3,679 flops of al_enc are on the clock that is never
-       gated, nearly all of them the ingress FIFO's write side and header parse,
+       gated, among them the ingress FIFO's write side and header parse,
        which run on the free-running clock so that red in never waits for
        a wake. Their clock tree takes about 1.5 mW at every load, a third
        of the unit's figure at 10% load (OpenSTA on the
