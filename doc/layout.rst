@@ -136,27 +136,40 @@ Which units are laid out
 ------------------------
 
 Every unit is laid out alone from its own file list. The whole block is
-far past 40,000 cells (see Synthesis and timing), and on a shared machine
-one layout of about 6,000 cells already takes more than an hour, most of it
-in pin access and detailed routing.
+far past 40,000 cells (see :doc:`synthesis`), and on a shared machine a
+unit of 20,000 cells with macros takes about two hours, most of it in pin
+access and detailed routing.
 
 al_frg went first because it is small and has no macros, so it tests the
 flow, the constraints and the checks without the macro grid. It ran whole,
-with its own clock gate. al_dec followed as the first unit with SRAM
-macros. It synthesizes to 20,150 cells with two 1P 1024x64 macros (the
-commit FIFO banks) and three 2P 64x32 macros (the lookahead FIFO), and it
-is laid out whole as well.
+with its own clock gate, and a second run on the same RTL gave the same
+figures to the last digit. al_dec (20,150 cells, two 1P 1024x64 macros
+for the commit FIFO banks and three 2P 64x32 macros for the lookahead
+FIFO) and al_enc (15,309 cells, six macros) followed, both whole.
 
-The first al_dec run stopped in global routing. Global routing itself
-finished without overflow, but the incremental reroute inside the repair
-that follows it failed with ``GRT-0183`` (heap underflow during 3D maze
-routing). The run was resumed from that step with
-``SKIP_INCREMENTAL_REPAIR=1`` on the ``make pnr`` command line, so timing
-repair for al_dec ends after clock tree synthesis. At that point it had
-30,137 cells, the worst setup slack was +0.35 ns (slow corner, a register
-to the ``dec_exc_data`` port) and hold met its margin at +0.05 ns (fast
-corner) after 1,530 hold buffers. These figures come from the flow's
-``4_cts_final.rpt`` and are not the final ones.
+The global router's repair step has crashed three times with
+``GRT-0183`` (heap underflow during 3D maze routing), in the incremental
+reroute after hold repair: on al_dec at 35% utilization, and on al_enc at
+35% and at 30%. al_dec at 30% utilization got through the repair.
+al_enc was resumed after clock tree synthesis with
+``SKIP_INCREMENTAL_REPAIR=1`` on the ``make pnr`` command line, so its
+timing repair ends before global routing.
+
+The flow's ``5_global_route.rpt`` gives these figures with global routing
+parasitics:
+
+* al_dec (30%, repaired): setup -0.06 ns at the slow corner from
+  ``u_feed.exc_beat_q[1]`` to the ``dec_exc_data`` port, where the
+  insertion delay of the gated clock tree comes on top of the 5 ns output
+  budget. Register to register and hold pass.
+* al_enc (35%, not repaired after global routing): setup -2.46 ns from the
+  ingress FIFO write pointer to the ``enc_busy`` port under the same
+  output budget, -0.13 ns register to register into the header checksum
+  sum, and 472 hold violations, the worst -0.44 ns from ``s_red_tdata``
+  into an ingress FIFO macro under the 0.5 ns minimum input delay.
+
+Both ports end at flops of al_pwr_csr inside al_top, so the port budgets
+of a unit laid out alone are the stricter case.
 
 Results
 -------
@@ -188,32 +201,20 @@ Results
      - +0.11 ns
      - 0
      - 7,784 of 7,784
-     - 77 min
+     - 77 and 112 min
      - ``make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f``
 
-al_dec has no row, because its layout was stopped in the pin access of
-detailed routing, 34 minutes into the two runs, when it could no longer
-finish in the time left. Without the repair after global routing it would
-not have passed. The flow's ``5_global_route.rpt`` shows, with global
-routing parasitics:
+al_dec and al_enc have no row, because their detailed routing had not
+finished when these figures were taken (al_dec in its third optimization
+iteration with 6,427 violations left, al_enc in its first).
 
-* setup -0.03 ns at the slow corner on one endpoint, from
-  ``u_feed.exc_beat_q[1]`` to the ``dec_exc_data[35]`` port, where the
-  1.8 ns insertion delay of the gated clock tree comes on top of the 5 ns
-  output budget (register to register the worst setup slack is +2.57 ns),
-* hold -0.38 ns at the slow corner on 86 endpoints, the worst at ``A_DIN``
-  of a lookahead FIFO macro, whose hold time is 1.07 ns at the slow corner
-  and whose clock pin sits at the end of a long wire.
-
-Both are left to the repair that crashed, so the next step is to get that
-repair through, not to change the RTL.
-
-Wall times are on 4 threads of a machine that other jobs kept at a load of
-about 20 on 8 cores. The al_frg run spent 21 minutes in global routing and
-48 in detailed routing, where most of the time went to pin access. Its worst
-setup path at both corners runs from ``pwr_frg_en`` to ``frg_hdr_ready``,
-port to port under the two 5 ns port budgets. Hold repair added 208 buffers
-after clock tree synthesis and 10 more after global routing.
+Wall times are on 2 to 4 threads of a machine that other jobs kept at a
+load of 12 to 20 on 8 cores. The first al_frg run spent 21 minutes in
+global routing and 48 in detailed routing, where most of the time went to
+pin access. Its worst setup path at both corners runs from ``pwr_frg_en``
+to ``frg_hdr_ready``, port to port under the two 5 ns port budgets. Hold
+repair added 208 buffers after clock tree synthesis and 10 more after
+global routing.
 
 Gate-level reset check
 ----------------------
@@ -479,9 +480,7 @@ in neither sum, and neither are al_frg, al_sad, al_ras and al_pwr_csr.
 Not run
 -------
 
-No netlist of al_top has been through ``make gate``, and no top-level test
-has been run on a netlist. ``make pnr`` has not been run on al_top, al_enc,
-al_gcm, al_sad, al_ras or al_pwr_csr. ``make pnr-power`` has been run on
-the al_enc and al_dec layouts after clock tree synthesis only, not on
-routed layouts. The PDK's KLayout DRC and LVS decks have not been run on
-the layouts.
+``make pnr`` has not been run on al_top, al_gcm, al_sad, al_ras or
+al_pwr_csr, and the al_enc and al_dec layouts have not finished detailed
+routing. The PDK's KLayout DRC and LVS decks have not been run on the
+layouts.
