@@ -16,8 +16,13 @@ Features not built yet
      - Reason and state
    * - ``make pnr`` for most units
      - The layout flow passes on al_frg whole (``make pnr PNR_TOP=al_frg
-       PNR_FILES=rtl/frg.f``). al_dec and al_enc are described in
-       :doc:`layout`. al_top, al_gcm, al_sad, al_ras and al_pwr_csr have
+       PNR_FILES=rtl/frg.f``). The al_dec and al_enc layouts have not
+       finished detailed routing. The global router's repair step crashed
+       three times (GRT-0183, in its incremental reroute). al_dec got
+       through it at 30% utilization with -0.06 ns setup at the
+       ``dec_exc_data`` port. al_enc runs without that repair and had
+       -2.46 ns setup at the ``enc_busy`` port and 472 hold violations at
+       global routing (see :doc:`layout`). al_top, al_gcm, al_sad, al_ras and al_pwr_csr have
        not been laid out: al_gcm and al_ras are above 90,000 cells, and a
        unit of 20,000 cells with macros takes about two hours on the shared
        machine, most of it in pin access and detailed routing.
