@@ -76,16 +76,16 @@ exclusions.
      - Branches
      - Excluded
    * - enc
-     - 453 of 453
+     - 457 of 457
      - 100.00%
-     - 164 of 164
+     - 166 of 166
      - 100.00%
      - 0
    * - gcm
-     - 335 of 335
+     - 365 of 365
      - 100.00%
-     - 135 of 136
-     - 99.26%
+     - 155 of 156
+     - 99.36%
      - 1
    * - frg
      - 152 of 152
@@ -94,28 +94,28 @@ exclusions.
      - 100.00%
      - 2
    * - sad
-     - 393 of 393
-     - 100.00%
-     - 190 of 190
+     - 418 of 421
+     - 99.29%
+     - 200 of 200
      - 100.00%
      - 0
    * - ras
-     - 872 of 883
-     - 98.75%
-     - 344 of 356
-     - 96.63%
+     - 881 of 889
+     - 99.10%
+     - 344 of 354
+     - 97.18%
      - 2
    * - dec
-     - 387 of 387
+     - 388 of 388
      - 100.00%
      - 170 of 170
      - 100.00%
      - 2
    * - csr
-     - 349 of 349
+     - 370 of 370
      - 100.00%
-     - 97 of 98
-     - 98.98%
+     - 109 of 110
+     - 99.09%
      - 0
    * - common
      - 62 of 62
@@ -130,10 +130,10 @@ exclusions.
      - n/a
      - 0
    * - Total
-     - 3,003 of 3,014
-     - 99.64%
-     - 1,169 of 1,183
-     - 98.82%
+     - 3,093 of 3,104
+     - 99.65%
+     - 1,213 of 1,225
+     - 99.02%
      - 8
 
 al_top holds only instances and continuous assignments, which carry no
@@ -199,6 +199,15 @@ test that would reach them:
        stalled exception port during the drop snapshot in al_ras_drop
      - A black packet longer than the counter's range, and a drop while
        the exception queue is full
+   * - ras
+     - The range flag of al_ras_whole once the beat counter has saturated
+       (the same long packet as above)
+     - A black packet longer than the counter's range
+   * - sad
+     - A command whose pulse is first seen in the cycle after the
+       initialization walk ends, which is answered BUSY (al_sad_cmd)
+     - A sad unit test that writes SA_CMD in the exact cycle the
+       initialization ends
    * - enc
      - al_sad not ready for an SA fetch (``ST_FETCH`` in al_enc_setup)
      - A top-level test that keeps al_sad busy with commands while red
