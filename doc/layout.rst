@@ -468,14 +468,54 @@ from ``make -j2 pnr-power PWR_STAGE=4_cts``, in mW:
      -
      -
 
-The ratio is 0.163 against the target of at most 0.30. The VCDs annotated
+The routed layout of al_frg, from ``make -j2 pnr-power PWR_UNITS=al_frg``
+with extracted parasitics, gives these figures in mW:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Load
+     - Total
+     - Clock group
+     - Clock share
+     - Clock gate
+     - Sequential
+     - Combinational
+     - Macro
+   * - al_frg
+     - 10%
+     - 0.667
+     - 0.179
+     - 27%
+     - 0.002
+     - 0.458
+     - 0.030
+     - 0
+   * - al_frg
+     - 100%
+     - 7.243
+     - 1.926
+     - 27%
+     - 0.004
+     - 5.014
+     - 0.303
+     - 0
+
+Its ratio is 0.092. The VCDs left 2 of its 24,061 pins unannotated, and
+the two replays took 10 and 23 minutes.
+
+The ratio of al_enc and al_dec after clock tree synthesis is 0.163
+against the target of at most 0.30. The VCDs annotated
 every pin of both netlists (78,359 for al_enc and 93,408 for al_dec).
 The run took 19 minutes on two cores, most of it in the two full-load
 replays (13 and 14 minutes). The 10% replays took 4 and 5 minutes and
 OpenSTA about 15 seconds a unit.
 
 al_gcm, which holds the eight AES lanes, has not been laid out, so it is
-in neither sum, and neither are al_frg, al_sad, al_ras and al_pwr_csr.
+in neither sum, and neither are al_sad, al_ras and al_pwr_csr. The two
+stages are not added together, so there is no single figure for the three
+units.
 
 Not run
 -------
