@@ -91,7 +91,7 @@ format. The test inputs need Debian's python3-scapy and tshark.
 
 CI runs `.ci/run`, which installs what is missing and then runs
 `make lint elab`, `make formal`, `make mutants`, `make coverage` and
-`make test SEED=7`. It took 13.5 minutes on 8 cores shared with other jobs.
+`make test SEED=7`. It took 25 minutes on 8 cores shared with two layouts and two gate-level replays.
 `make synth`, `make pnr`, `make gate`, `make netlist` and `make pnr-power` stay out of CI. The block is far
 past 40,000 cells, so `make pnr` lays out one unit at a time, and the
 timing figures of `make synth` are for units placed alone (see
