@@ -29,8 +29,9 @@ Features not built yet
    * - Routed power of the whole block
      - ``make pnr-power`` measures laid-out units only, so al_gcm, whose
        eight AES lanes are the largest load, and al_sad, al_ras and
-       al_pwr_csr are in neither sum. The figures in :doc:`layout` are for
-       al_enc, al_dec and al_frg.
+       al_pwr_csr are not measured. The ratio is 0.092 for the routed
+       al_frg and 0.163 for al_enc and al_dec after clock tree synthesis,
+       whose routing has not finished (see :doc:`layout`).
    * - Gate-level runs of long tests
      - ``make gate GATE_TOP=al_top`` replays ``smoke`` and ``registers`` on
        the synthesized netlist. Longer tests were replayed on the RTL only,
