@@ -313,5 +313,6 @@ Not done
 
 There is no clock tree, routing, hold repair or extraction here. Those belong
 to the layout flow of :doc:`layout`. The whole block has not been placed to
-the end, and al_pwr_csr has not been placed again since its statistics read
-changed.
+the end in two attempts. The second, on the netlist of ``make netlist``,
+was still in electrical repair after global placement when it was
+stopped, more than two and a half hours in.
