@@ -61,13 +61,15 @@ Results
 -------
 
 The whole block synthesizes to 343,113 cells (6.21 mm2 of cell area at the
-slow corner) with 46 SRAM macros (the Yosys step of ``make synth``). Before
+slow corner) with 46 SRAM macros (the Yosys step of ``make synth``, on the
+RTL before the last timing changes of al_gcm, al_ras and al_sad). Before
 the RTL review it was 378,257 cells with 39 macros, and the placement of
 that version did not finish its timing repair on the shared machine in
 more than two hours, so it was stopped. The figures below come from the units placed one by one with the
 same scripts and constraints (``make synth SYN_TOP=al_enc
-SYN_FILES=rtl/enc.f`` and so on). Slacks are in ns, and each row names the
-state of the RTL it was taken on.
+SYN_FILES=rtl/enc.f`` and so on). Slacks are in ns. The al_gcm, al_ras,
+al_sad and al_pwr_csr rows are from the RTL of this revision, the al_enc
+and al_dec rows from before their checksum accumulators got a reset.
 
 .. list-table::
    :header-rows: 1
