@@ -17,7 +17,9 @@ Features not built yet
    * - ``make pnr`` for most units
      - The layout flow passes on al_frg whole (``make pnr PNR_TOP=al_frg
        PNR_FILES=rtl/frg.f``). The al_dec and al_enc layouts have not
-       finished detailed routing. The global router's repair step crashed
+       finished. al_dec completed detailed routing without a violation, but
+       the routing after its antenna diodes had not ended, and al_enc was
+       still in detailed routing. The global router's repair step crashed
        three times (GRT-0183, in its incremental reroute). al_dec got
        through it at 30% utilization with -0.06 ns setup at the
        ``dec_exc_data`` port. al_enc runs without that repair and had

@@ -204,9 +204,11 @@ Results
      - 77 and 112 min
      - ``make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f``
 
-al_dec and al_enc have no row, because their detailed routing had not
-finished when these figures were taken (al_dec in its third optimization
-iteration with 6,427 violations left, al_enc in its first).
+al_dec and al_enc have no row, because their layouts had not finished
+when these figures were taken. al_dec finished detailed routing with no
+violation after 89 minutes, the router found 59 antenna violations and
+inserted 89 diodes, and the routing of those had not ended. al_enc was in
+its first optimization iteration of detailed routing.
 
 Wall times are on 2 to 4 threads of a machine that other jobs kept at a
 load of 12 to 20 on 8 cores. The first al_frg run spent 21 minutes in
