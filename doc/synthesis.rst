@@ -158,14 +158,14 @@ are merged into one GF(2) matrix. Of the eight roots of the AES polynomial in
 the composite field, 0x50 gives the fewest XORs in the two matrices. It was
 checked against the former table for all 256 inputs before the swap.
 
-============================  ============  ============
-Mapped at the slow corner     Table         Composite
-============================  ============  ============
-One S-box                     404 cells     171 cells
-One lane (20 S-boxes)         11,849 cells  7,126 cells
-al_gcm                        169,296 cells 128,018 cells
-al_gcm area                   2.33 mm2      2.02 mm2
-============================  ============  ============
+============================  =============  =============
+Mapped at the slow corner     Table          Composite
+============================  =============  =============
+One S-box                     404 cells      171 cells
+One lane (20 S-boxes)         11,849 cells   7,126 cells
+al_gcm                        169,296 cells  128,018 cells
+al_gcm area                   2.33 mm2       2.02 mm2
+============================  =============  =============
 
 Paths fixed in the RTL
 ----------------------
