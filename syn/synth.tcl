@@ -35,7 +35,20 @@ yosys techmap -map +/techmap.v -map +/choices/kogge-stone.v
 yosys opt -fast
 yosys dfflegalize -cell {$_DFF_PN0_} 01 -cell {$_DFF_PN1_} 01 -cell {$_DFF_P_} 01
 yosys dfflibmap -liberty $stdlib -dont_use sg13g2_dfrbp_2
-yosys abc -D 12500 -liberty $stdlib -dont_use sg13g2_lgcp_1 -dont_use sg13g2_sighold -dont_use sg13g2_slgcp_1
+# al_kex maps with the stock flow's abc script, because the default
+# delay-driven mapping of its 64x64 multiplier runs for more than an hour
+set abc_dont_use {-dont_use sg13g2_lgcp_1 -dont_use sg13g2_sighold -dont_use sg13g2_slgcp_1}
+set abc_mode default
+if {[info exists ::env(SYN_ABC)]} {
+  set abc_mode $::env(SYN_ABC)
+} elseif {$top eq "al_kex"} {
+  set abc_mode stock
+}
+if {$abc_mode eq "stock"} {
+  yosys abc -script $::env(FLOW_HOME)/scripts/abc_speed.script -D 12500 -liberty $stdlib {*}$abc_dont_use
+} else {
+  yosys abc -D 12500 -liberty $stdlib {*}$abc_dont_use
+}
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 yosys setundef -zero
