@@ -70,7 +70,8 @@ par_key_valid       1                       out one-cycle pulse, at most one per
 par_key             PCL_KEY_W               out
 par_key_sa          PCL_SA_W                out SA index of the packet
 par_key_prot        1                       out protected flag of the packet
-par_desc_valid      1                       out one descriptor per packet, at or before its last beat
+par_desc_valid      1                       out one descriptor per packet, in the cycle after the
+                                                beat that completes its key or shows it malformed
 par_desc_data       PCL_DESC_W              out
 out_desc_room       1                       in  at least two free descriptor slots (a flop)
 par_busy            1                       out a packet is part way in
@@ -79,8 +80,10 @@ par_busy            1                       out a packet is part way in
 The parser pushes each beat into the FIFO in the cycle it accepts it, and
 ``par_s_ready`` is ``fifo_in_ready && csr_run`` and, on the first beat of a
 packet, ``out_desc_room``. The key and the descriptor of a packet are
-pushed in the same cycle when the key is complete. A malformed packet
-pushes only its descriptor, no later than with its last beat.
+pushed together, from flops, in the cycle after the beat that completes
+the key. A malformed packet pushes only its descriptor, in the cycle after
+the beat that shows it malformed, so at most one cycle after its last
+beat.
 
 al_pcl_issue
 ~~~~~~~~~~~~
