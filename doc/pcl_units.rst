@@ -145,7 +145,7 @@ exa_ret_free        4                       out XPROBE: entry is invalid
 exa_ret_row0        PCL_EXACT_ROW_W         out XPROBE: h0 of the key
 exa_ret_row1        PCL_EXACT_ROW_W         out XPROBE: h1 of the key
 exa_ret_entry       PCL_EXACT_ENTRY_W       out XREAD: the entry
-exa_busy            1                       out a slot is in the unit
+exa_busy            1                       out a slot is in the unit, after the issue register
 =================== ======================= === =====================================================
 
 Parameter ``ROWS`` (default PCL_EXACT_ROWS) sets the rows of a bank, for
@@ -180,7 +180,7 @@ rul_vd_valid        1                       out one verdict per KEY, in key orde
 rul_vd_data         PCL_VERDICT_W           out
 rul_ret_valid       1                       out one-cycle pulse for an RREAD
 rul_ret_word        PCL_RULE_W              out
-rul_busy            1                       out a slot is anywhere from the issue register to here
+rul_busy            1                       out a slot is anywhere after the issue register up to here
 =================== ======================= === =====================================================
 
 Parameter ``RULES`` (default PCL_RULES). A DEFAULT token replaces the
@@ -210,8 +210,10 @@ out_evt_bytes       14                      out ingress bytes of the packet, sat
 out_busy            1                       out a descriptor or verdict is queued
 =================== ======================= === =====================================================
 
-The descriptor queue holds PCL_DESC_DEPTH entries and the verdict queue
-PCL_VERDICT_DEPTH. A verdict leaves its queue when the first beat of its
+The descriptor queue holds PCL_DESC_DEPTH entries. The verdict queue never
+holds more than PCL_VERDICT_DEPTH, because every queued verdict belongs to
+a packet with at least three beats in the FIFO, and it is built 32 deep
+since al_fifo needs a power of two. A verdict leaves its queue when the first beat of its
 packet leaves the FIFO.
 
 al_pcl_csr
