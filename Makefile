@@ -15,18 +15,21 @@ all: lint elab test
 rtl/all.f: $(RTL_LISTS)
 	cat $(RTL_LISTS) | awk '!seen[$$0]++' > $@
 
-# Lint of the shipped builds, the IPsec engine and al_kex
+# Lint of the shipped builds, the IPsec engine, al_kex and al_pcl
 lint: rtl/all.f
 	verilator --lint-only -Wall $(INCLUDES) -f rtl/all.f --top-module $(TOP)
 	slang -q $(INCLUDES) -f rtl/all.f --top $(TOP)
 	verilator --lint-only -Wall $(INCLUDES) -f rtl/kex.f --top-module al_kex
 	slang -q $(INCLUDES) -f rtl/kex.f --top al_kex
+	verilator --lint-only -Wall $(INCLUDES) -f rtl/pcl.f --top-module al_pcl
+	slang -q $(INCLUDES) -f rtl/pcl.f --top al_pcl
 
 # Whole-design read by Yosys with latch, loop and driver checks
 elab: rtl/all.f
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 	ELAB_TOP=al_kex ELAB_FILES=rtl/kex.f yosys -q -l $(BUILD)/elab/elab_kex.log -c syn/elab.tcl
+	ELAB_TOP=al_pcl ELAB_FILES=rtl/pcl.f yosys -q -l $(BUILD)/elab/elab_pcl.log -c syn/elab.tcl
 
 # Every unit testbench and every top-level test, on one seed
 test:

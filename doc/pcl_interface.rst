@@ -322,6 +322,8 @@ XINSERT looks the key up in its two rows. If entries hold the key, every
 one of them gets the new rule index (UPDATED). Otherwise the key goes into
 the first free entry in the order bank 0 way 0, bank 0 way 1, bank 1 way 0,
 bank 1 way 1 (INSERTED). If all four are taken nothing is written (FULL).
+XDELETE writes every entry that holds the key with VALID 0 and RULE 0 and
+keeps its key bits, which XREAD then returns.
 
 For the trie, LOC.INDEX is the entry number 0 to 255 at level 0, and
 node · 16 + nibble at levels 1 to 6. CLEAR empties all 256 level-0 entries
@@ -397,10 +399,13 @@ Address Register     Type Reset    Fields
 ======= ============ ==== ======== =================================================
 
 STATUS.DONE is 1 from a command's completion until the next command
-starts. STATUS.CLK_ON is 1 while the datapath clock runs. A write to KEY0
+starts, and STATUS.RESULT reads 0 from the start of a command until it
+completes. STATUS.CLK_ON is 1 while the datapath clock runs. A write to KEY0
 to KEY3, LOC or DATA while STATUS.BUSY is 1 in its setup phase completes
 with ``pslverr`` and changes nothing. A read command writes its result into
-the staging registers when it completes. If a write to IRQ_STATUS meets a
+the staging registers when it completes. DATA keeps bits 31 and 26:0 of a
+write, and bits 30:27 read as zero. A write to HYST applies at once: the
+clock stops when the idle count reaches the new value. If a write to IRQ_STATUS meets a
 completion in the same cycle, DONE is set.
 
 DATA holds one of three layouts, by command:

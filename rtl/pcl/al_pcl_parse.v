@@ -75,19 +75,6 @@ module al_pcl_parse (
   localparam [1:0] LANE_LOW_BITS = 2'b11;
 
   // Big-endian numbers from stream bytes
-  function [PCL_ADDR_W-1:0] be32;
-    input [PCL_ADDR_W-1:0] bytes;
-    begin
-      be32 = {bytes[7:0], bytes[15:8], bytes[23:16], bytes[31:24]};
-    end
-  endfunction
-
-  function [PCL_PORT_W-1:0] be16;
-    input [PCL_PORT_W-1:0] bytes;
-    begin
-      be16 = {bytes[7:0], bytes[15:8]};
-    end
-  endfunction
 
   // Handshake and FIFO write
   reg  [BEAT_W-1:0] par_beat_q;
@@ -157,6 +144,29 @@ module al_pcl_parse (
 
   assign par_port_half = par_ihl_q[0] ? s_axis_tdata[HALF_W+:HALF_W] : s_axis_tdata[0+:HALF_W];
 
+  // Network byte order
+  wire [PCL_ADDR_W-1:0] par_src_bytes;
+  wire [PCL_ADDR_W-1:0] par_dst_bytes;
+  wire [PCL_PORT_W-1:0] par_sport_bytes;
+  wire [PCL_PORT_W-1:0] par_dport_bytes;
+  wire [PCL_ADDR_W-1:0] par_src_wire;
+  wire [PCL_ADDR_W-1:0] par_dst_wire;
+  wire [PCL_PORT_W-1:0] par_sport_wire;
+  wire [PCL_PORT_W-1:0] par_dport_wire;
+
+  assign par_src_bytes = s_axis_tdata[SRC_LSB+:PCL_ADDR_W];
+  assign par_dst_bytes = s_axis_tdata[DST_LSB+:PCL_ADDR_W];
+  assign par_sport_bytes = par_port_half[0+:PCL_PORT_W];
+  assign par_dport_bytes = par_port_half[PCL_PORT_W+:PCL_PORT_W];
+  assign par_src_wire = {
+    par_src_bytes[7:0], par_src_bytes[15:8], par_src_bytes[23:16], par_src_bytes[31:24]
+  };
+  assign par_dst_wire = {
+    par_dst_bytes[7:0], par_dst_bytes[15:8], par_dst_bytes[23:16], par_dst_bytes[31:24]
+  };
+  assign par_sport_wire = {par_sport_bytes[7:0], par_sport_bytes[15:8]};
+  assign par_dport_wire = {par_dport_bytes[7:0], par_dport_bytes[15:8]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       par_beat_q    <= BEAT_FIRST;
@@ -192,16 +202,16 @@ module al_pcl_parse (
 
       if (par_beat_q == SRC_BEAT) begin
         par_proto_q <= s_axis_tdata[PROTO_LSB+:PCL_PROTO_W];
-        par_src_q   <= be32(s_axis_tdata[SRC_LSB+:PCL_ADDR_W]);
+        par_src_q   <= par_src_wire;
       end
 
       if (par_beat_q == DST_BEAT) begin
-        par_dst_q <= be32(s_axis_tdata[DST_LSB+:PCL_ADDR_W]);
+        par_dst_q <= par_dst_wire;
       end
 
       if (par_good) begin
-        par_sport_q <= par_ports ? be16(par_port_half[0+:PCL_PORT_W]) : {PCL_PORT_W{1'b0}};
-        par_dport_q <= par_ports ? be16(par_port_half[PCL_PORT_W+:PCL_PORT_W]) : {PCL_PORT_W{1'b0}};
+        par_sport_q <= par_ports ? par_sport_wire : {PCL_PORT_W{1'b0}};
+        par_dport_q <= par_ports ? par_dport_wire : {PCL_PORT_W{1'b0}};
       end
     end
   end
