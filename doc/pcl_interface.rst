@@ -344,7 +344,19 @@ A command completes with ``pslverr``, and changes nothing at all, when
 Fields a command does not use are ignored.
 
 A command's result is in STATUS.RESULT and IRQ_STATUS.DONE is set when it
-completes. STATUS.BUSY is 1 from the cycle after the CMD write's access
+completes. The result codes are:
+
+==== ==========
+Code Result
+==== ==========
+0    OK
+1    INSERTED
+2    UPDATED
+3    FULL
+4    DELETED
+5    NOT_FOUND
+==== ==========
+ STATUS.BUSY is 1 from the cycle after the CMD write's access
 phase until the command completes. A command completes within these
 numbers of cycles of that access phase, with any traffic at ``s_axis``:
 

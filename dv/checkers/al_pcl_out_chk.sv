@@ -61,18 +61,36 @@ module al_pcl_out_chk (
   a_verdict_wait :
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop && head_lookup |-> vd_pop);
 
-  // m_axis holds a beat until it is taken
+  // m_axis holds a beat until it is taken. Past values sit in flops that the
+  // reset clears, because the gated clock does not run in reset.
+  logic        stall_q;
+  logic        forward_done_q;
+  logic [63:0] tdata_q;
+  logic [ 7:0] tkeep_q;
+  logic        tlast_q;
+  logic [16:0] tuser_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q        <= 1'b0;
+      forward_done_q <= 1'b0;
+    end else begin
+      stall_q        <= m_axis_tvalid && !m_axis_tready;
+      forward_done_q <= forward_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tdata_q <= m_axis_tdata;
+    tkeep_q <= m_axis_tkeep;
+    tlast_q <= m_axis_tlast;
+    tuser_q <= m_axis_tuser;
+  end
+
   a_m_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
-      m_axis_tdata
-  ) && $stable(
-      m_axis_tkeep
-  ) && $stable(
-      m_axis_tlast
-  ) && $stable(
-      m_axis_tuser
-  ));
+      stall_q |-> m_axis_tvalid && m_axis_tdata == tdata_q && m_axis_tkeep == tkeep_q &&
+      m_axis_tlast == tlast_q && m_axis_tuser == tuser_q);
   a_skid_behind_stage :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> stage_valid_q);
 
@@ -100,7 +118,7 @@ module al_pcl_out_chk (
   // One event per packet, forwarded ones first
   a_forward_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      forward_done |=> out_evt_valid && !out_evt_malformed && out_evt_reason == PCL_REASON_NONE);
+      forward_done_q |-> out_evt_valid && !out_evt_malformed && out_evt_reason == PCL_REASON_NONE);
 
   int ended;
   int reported;

@@ -37,8 +37,26 @@ module al_pcl_parse_chk (
       par_fifo_valid |-> par_fifo_data == {s_axis_tlast, s_axis_tkeep, s_axis_tdata});
 
   // Key pulses and descriptors
+  // Past values in flops that the reset clears, because the gated clock does
+  // not run in reset and Verilator would keep a stale antecedent of |=>
+  logic key_q1;
+  logic key_q2;
+  logic last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_q1 <= 1'b0;
+      key_q2 <= 1'b0;
+      last_q <= 1'b0;
+    end else begin
+      key_q1 <= par_key_valid;
+      key_q2 <= key_q1;
+      last_q <= s_axis_tvalid && par_s_ready && s_axis_tlast;
+    end
+  end
+
   a_key_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) par_key_valid |=> !par_key_valid [* 2]);
+  assert property (@(posedge clk) disable iff (!rst_n) key_q1 || key_q2 |-> !par_key_valid);
   a_key_desc :
   assert property (@(posedge clk) disable iff (!rst_n)
       par_key_valid == (par_desc_valid && par_desc_data[DescLookup]));
@@ -66,7 +84,7 @@ module al_pcl_parse_chk (
   assert property (@(posedge clk) disable iff (!rst_n) described <= started);
   a_desc_by_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && par_s_ready && s_axis_tlast |=> described + int'(par_desc_valid) == started);
+      last_q |-> described + int'(par_desc_valid) == started);
   a_idle_described :
   assert property (@(posedge clk) disable iff (!rst_n) !par_busy |-> described == started);
 
