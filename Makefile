@@ -38,6 +38,7 @@ test:
 include dv/tb/tb.mk
 include dv/kex/kex.mk
 include dv/pcl/pcl.mk
+include dv/pcl/chain/chain.mk
 include dv/cov/cov.mk
 include model/model.mk
 include dv/model/model.mk

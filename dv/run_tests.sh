@@ -24,6 +24,10 @@ tb_pid=$!
 sim_pid=$!
 (make --no-print-directory -f dv/kex/kex.mk kex-test SEED="$seed" > "$out/kex-top.log" 2>&1; echo $? > "$out/kex-top.rc") &
 kex_pid=$!
+(make --no-print-directory -f dv/pcl/pcl.mk pcl-test SEED="$seed" > "$out/pcl-top.log" 2>&1; echo $? > "$out/pcl-top.rc") &
+pcl_pid=$!
+(make --no-print-directory -f dv/pcl/chain/chain.mk pcl-chain-test SEED="$seed" > "$out/pcl-chain.log" 2>&1; echo $? > "$out/pcl-chain.rc") &
+chain_pid=$!
 printf '%s\n' $units | xargs -P "$jobs" -I{} sh -c \
   "make --no-print-directory -C dv/unit/{} test SEED=$seed > '$out/unit-{}.log' 2>&1; echo \$? > '$out/unit-{}.rc'"
 wait $tb_pid
@@ -41,10 +45,14 @@ fail=0
 bad=0
 wait $sim_pid
 wait $kex_pid
-for unit in $units sim kex-top; do
+wait $pcl_pid
+wait $chain_pid
+for unit in $units sim kex-top pcl-chain pcl-top; do
   log=$out/unit-$unit.log
   [ "$unit" = sim ] && log=$out/flow-sim.log
   [ "$unit" = kex-top ] && log=$out/kex-top.log
+  [ "$unit" = pcl-top ] && log=$out/pcl-top.log
+  [ "$unit" = pcl-chain ] && log=$out/pcl-chain.log
   totals=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   rc=$(cat "${log%.log}.rc")
   if [ -n "$totals" ] && [ "$rc" = 0 ]; then
