@@ -343,3 +343,80 @@ of al_kex from ``dv/kex/tests.txt``.
      - The 1,000-call vector runs outside CI. The million-call vector is
        not run.
      - ``make kex-x25519-1000``; kex:x25519_rfc and kex:x25519_dh in CI
+
+Policy classifier
+-----------------
+
+The plan of al_pcl was reviewed the same way before its RTL, by one
+reviewer covering ordinary operation, limits and errors, and the budgets.
+The reviewer recomputed the budgets and found them sound: the verdict 27 to
+30 cycles after the key against 40, the first beat out near cycle 36
+against 48, a 64-beat FIFO against about 53 beats of delay, keys at least
+three cycles apart for packets of 20 bytes and more, and an enabled
+fraction near 11% at 10% load against 15%. ``pcl:<test>`` names a
+top-level test of al_pcl from ``dv/pcl/tests.txt`` and ``pcl-chain:<test>``
+one of the chained al_top and al_pcl tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A malformed runt between two good packets had no place in the
+       verdict order. Its immediate drop paired with the first packet's
+       FIFO slot, so the good packet was dropped, the runt reached the LAN
+       and the third packet left with the wrong class. Giving runts issue
+       slots instead let a stream of runts starve the command tokens, and a
+       long ``m_axis`` stall overflowed a small verdict queue before
+       ``s_axis`` saw backpressure.
+     - high
+     - The parser pushes one descriptor per packet in arrival order,
+       holding the malformed mark or a pending lookup, and only real keys
+       take issue slots. The descriptor queue holds 64 and the verdict
+       queue 22, and ``s_axis_tready`` falls when either is full.
+     - pcl:runts_command; pcl:stall_runts; the queue assertions of
+       ``dv/checkers/al_pcl_out_chk.sv``
+   * - Two banks of one-entry rows are cuckoo hashing with buckets of one,
+       which fails above half load. About 69 rows per bank are no flow's
+       choice at 1,024 flows, and a bank-0-first insert reports FULL near
+       180 random flows.
+     - high
+     - Rows of two entries (2,048 slots) with four keys compared per
+       lookup, the host's bounded cuckoo walk in :doc:`pcl_interface`, and
+       DELETE clears every copy of the key.
+     - pcl:flows_1024 (1,024 random flows placed and each looked up);
+       pcl:exact_ops (FULL, the walk and moves between banks under
+       traffic)
+   * - The prefix-address bit and the default rule bypassed the token
+       order. Switching the bit mid-table walked destinations through
+       source prefixes, and a default change could reach keys issued
+       before an earlier prefix write, giving verdicts under neither
+       policy.
+     - medium
+     - Both change only through command tokens in order with the keys.
+       Each key carries its address from issue, and the bit changes only
+       with CLEAR.
+     - pcl:default_after_prefix; pcl:clear_traffic (with and without an
+       address-bit change); the ordering proof of ``make formal``
+   * - Non-initial fragments have zero ports, so fragments of a flow
+       permitted only by an exact entry missed and were discarded by the
+       default, and an exact entry with zero ports would also admit real
+       packets with ports 0 and 0.
+     - medium
+     - A non-initial-fragment bit in the key. Fragments are matched
+       statelessly as RFC 4301, section 7 allows, by the rule stated in
+       :doc:`pcl_interface`.
+     - pcl-chain:pcl_chain_fragment_entry and
+       pcl-chain:pcl_chain_no_fragment_entry (al_top with inner
+       pre-fragmentation into al_pcl); pcl:fragments
+   * - CLEAR's 512 tokens in no stated order could clear an exact row
+       before the level-0 entry that covers the same flow, so a key issued
+       mid-CLEAR got a discard from neither the old tables nor the cleared
+       ones.
+     - low
+     - CLEAR empties all of level 0 first, then the exact table.
+     - pcl:clear_traffic (every packet's verdict the one before or after
+       the CLEAR)
