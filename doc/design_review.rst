@@ -376,7 +376,10 @@ one of the chained al_top and al_pcl tests.
      - The parser pushes one descriptor per packet in arrival order,
        holding the malformed mark or a pending lookup, and only real keys
        take issue slots. The descriptor queue holds 64 and the verdict
-       queue 22, and ``s_axis_tready`` falls when either is full.
+       queue 22. ``s_axis_tready`` falls when the packet FIFO or the
+       descriptor queue is full, which keeps the verdict queue within its
+       22, because every queued verdict has a packet of at least three
+       beats in the 64-beat FIFO.
      - pcl:runts_command; pcl:stall_runts; the queue assertions of
        ``dv/checkers/al_pcl_out_chk.sv``
    * - Two banks of one-entry rows are cuckoo hashing with buckets of one,
