@@ -6,8 +6,8 @@ coverage (``--coverage-line --coverage-user``, no toggle coverage). Line
 coverage in Verilator also places a point on every branch of an ``if``, an
 ``else`` and a ``?:``, and these points give the branch figures. The target
 is 90% of lines and 90% of branches over the whole RTL after exclusions.
-al_kex is a block of its own and is measured and reported on its own, with
-the same target (see `al_kex`_ below).
+al_kex and al_pcl are blocks of their own and are measured and reported on
+their own, with the same target (see `al_kex`_ and `al_pcl`_ below).
 
 Flow
 ----
@@ -717,3 +717,273 @@ above.
    * - ``c_kex_ct_parted``
      - a command parted from its reference at an EXIT that only one of them took
      - 7
+
+al_pcl
+------
+
+``make coverage`` measures al_pcl last, with ``dv/cov/run_pcl_cov.sh``,
+and fails if any of the three runs fails. ``make -f dv/cov/cov.mk
+coverage-pcl`` runs the al_pcl part alone. ``dv/cov/cov.mk`` includes
+``dv/pcl/pcl.mk`` and hands its sources to the script (the RTL of
+``rtl/pcl.f``, the bound checkers, the clock-enable probe and the
+testbench), so the coverage build cannot drift from the one ``make
+pcl-test`` runs. The script adds the coverage options, ``al_cov_dump`` and
+the cover module ``dv/cov/al_pcl_cov.sv``, runs every test of
+``dv/pcl/tests.txt`` on seed 7 and reports with ``cov_report.py``, all in
+``build/cov/pcl``. It counts ``rtl/pcl`` and the common wrappers that
+al_pcl builds (``--units pcl,common``), applies
+``dv/cov/pcl_exclusions.txt`` and checks the ``c_pcl_`` points of
+``dv/cov/cover_points.txt``. The unit testbenches of al_pcl_exact and
+al_pcl_trie are not part of the run.
+
+Results
+~~~~~~~
+
+The figures below are from ``make -f dv/cov/cov.mk coverage-pcl`` with two
+jobs, on the RTL of commit 48dc310 and the 23 top-level tests of the
+testbench at that time. Every test passed. The run took 71 s, of which the
+build took 63 s. It still fails, because ``c_pcl_desc_near_full`` was never
+hit (see below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 12 20 12 12
+
+   * - Unit
+     - Lines hit
+     - Lines
+     - Branches hit
+     - Branches
+     - Excluded
+   * - pcl
+     - 733 of 733
+     - 100.00%
+     - 246 of 248
+     - 99.19%
+     - 4
+   * - common
+     - 76 of 76
+     - 100.00%
+     - 34 of 34
+     - 100.00%
+     - 0
+   * - Total
+     - 809 of 809
+     - 100.00%
+     - 280 of 282
+     - 99.29%
+     - 4
+
+The common row holds al_rst_sync, al_clk_gate, al_ram_1p, al_ram_2p, the
+two SRAM macro models, al_fifo and al_fifo_ram as al_pcl builds them.
+
+Exclusions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Place
+     - Reason
+   * - ``row_mask`` in al_pcl_hash, its body and its reduction branch
+     - The function only computes the ``MASK`` localparams of the XOR
+       network, so it runs while the design is elaborated and never in
+       simulation.
+
+The two-entry shift of al_fifo_ram, which the IPsec run excludes, is not
+excluded here. The packet FIFO starts from random state in the cycles
+before the first reset, and the run above reached the branch there, in
+every test, which would fail an exclusion. After the first reset it was
+never taken.
+
+Uncovered areas
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Unit
+     - Missed
+     - Test that would cover it
+   * - cmd
+     - The ADDR_SEL token of a CLEAR held back for a cycle because a key
+       took the issue slot (``PHASE_SELECT`` in al_pcl_cmd)
+     - Several CLEARs under back-to-back 20-byte packets, so that a key
+       falls on the cycle in which the token is offered
+   * - out
+     - The byte count of a packet event saturating at 16,383
+       (``bytes_next`` in al_pcl_out)
+     - A packet longer than 16,383 bytes, forwarded and dropped, with the
+       byte counter checked
+   * - plan
+     - ``c_pcl_desc_near_full``, because a packet of more than one beat
+       fills the 64-beat FIFO before it fills the descriptor queue
+     - ``m_axis`` stalled with a permitted packet at the head, then more
+       than 62 packets of one beat (malformed, 8 bytes or fewer)
+
+Cover points
+~~~~~~~~~~~~
+
+The points are ``cover property`` statements in ``dv/cov/al_pcl_cov.sv``,
+which is bound to al_pcl in the coverage build only. They look at the
+ports of al_pcl and at the unit ports listed in :doc:`pcl_units` as they
+are wired in the top (for example ``par_desc_data``, ``iss_kind`` and
+``out_evt_reason``), never at registers inside a unit. Points on the
+datapath are sampled on the gated clock ``gclk``, so a held output of a
+stopped unit counts once. Points on the APB port are sampled on ``clk``.
+
+A command counts when its CMD write completes without ``pslverr``, and a
+result counts when a STATUS read shows DONE with BUSY clear, which the
+testbench does after every command. For the refusals, the module keeps
+the LOC register as the host wrote it, the init pass (from reset until
+``csr_run`` first rises) and whether a STATUS read has shown the engine
+idle since the last accepted command. A refused CMD write with a legal
+code then counts as an init refusal during the init pass, as a LOC
+refusal when the engine was seen idle and a LOC field of the code is out
+of range, and as a busy refusal when the fields are in range. TWRITE is
+left out of the busy point, because its level-6 CHILD_VALID check depends
+on DATA, which read commands also load. The testbench turns cover points
+off while the internal reset is held, so the reset point keeps the state
+from before the reset and counts in each of the seven cycles after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Name
+     - Stands for
+     - Hits
+   * - ``c_pcl_malformed_version``
+     - a malformed packet whose version is not 4
+     - 89
+   * - ``c_pcl_malformed_ihl``
+     - a malformed packet of version 4 with IHL below 5
+     - 107
+   * - ``c_pcl_malformed_short``
+     - a packet with a good header that ends before its key is complete
+     - 2,088
+   * - ``c_pcl_options``
+     - a key with ports from a packet with IHL above 5
+     - 298
+   * - ``c_pcl_fragment``
+     - a key with the non-initial fragment bit set
+     - 1,008
+   * - ``c_pcl_hit_exact``
+     - a looked-up packet whose rule came from an exact hit
+     - 6,939
+   * - ``c_pcl_hit_prefix``
+     - a looked-up packet whose rule came from a prefix hit
+     - 2,584
+   * - ``c_pcl_hit_default``
+     - a looked-up packet that got the default rule
+     - 5,739
+   * - ``c_pcl_drop_malformed``
+     - a malformed packet dropped
+     - 2,284
+   * - ``c_pcl_drop_discard``
+     - a packet dropped by an exact or prefix rule with PERMIT 0
+     - 978
+   * - ``c_pcl_drop_default``
+     - a packet dropped by the default rule
+     - 1,864
+   * - ``c_pcl_drop_sa``
+     - a packet dropped by SA_CHECK
+     - 979
+   * - ``c_pcl_drop_proto``
+     - a packet dropped by PROTO_CHECK
+     - 1,173
+   * - ``c_pcl_err_unmapped``
+     - an access to an unmapped address refused
+     - 44
+   * - ``c_pcl_err_read_only``
+     - a write to ID, STATUS, DEFAULT_RULE or a counter refused
+     - 5
+   * - ``c_pcl_err_code``
+     - a CMD write with code 0 or 11 to 15 refused
+     - 6
+   * - ``c_pcl_err_loc``
+     - a CMD write refused on an idle engine for a LOC field out of range
+     - 20
+   * - ``c_pcl_err_cmd_busy``
+     - a CMD write with its fields in range refused while a command runs
+     - 1
+   * - ``c_pcl_err_init``
+     - a CMD write with a legal code refused during the init pass
+     - 90
+   * - ``c_pcl_err_staging_busy``
+     - a write to KEY0 to KEY3, LOC or DATA refused while a command runs
+     - 6
+   * - ``c_pcl_cmd_xinsert``
+     - XINSERT accepted
+     - 1,361
+   * - ``c_pcl_cmd_xdelete``
+     - XDELETE accepted
+     - 43
+   * - ``c_pcl_cmd_xread``
+     - XREAD accepted
+     - 45
+   * - ``c_pcl_cmd_xwrite``
+     - XWRITE accepted
+     - 275
+   * - ``c_pcl_cmd_tread``
+     - TREAD accepted
+     - 84
+   * - ``c_pcl_cmd_twrite``
+     - TWRITE accepted
+     - 35,756
+   * - ``c_pcl_cmd_rread``
+     - RREAD accepted
+     - 5
+   * - ``c_pcl_cmd_rwrite``
+     - RWRITE accepted
+     - 947
+   * - ``c_pcl_cmd_clear``
+     - CLEAR accepted
+     - 11
+   * - ``c_pcl_cmd_config``
+     - CONFIG accepted
+     - 95
+   * - ``c_pcl_result_inserted``
+     - a command completed with INSERTED
+     - 1,339
+   * - ``c_pcl_result_updated``
+     - a command completed with UPDATED
+     - 12
+   * - ``c_pcl_result_full``
+     - a command completed with FULL
+     - 10
+   * - ``c_pcl_result_deleted``
+     - a command completed with DELETED
+     - 42
+   * - ``c_pcl_result_not_found``
+     - a command completed with NOT_FOUND
+     - 1
+   * - ``c_pcl_key_after_write``
+     - a key in the issue register in the cycle after a write token (XWRITE, XCLEAR, TWRITE, RWRITE, DEFAULT or ADDR_SEL)
+     - 1,002
+   * - ``c_pcl_clear_traffic``
+     - a key issued between the first and the last XCLEAR token of a CLEAR
+     - 268
+   * - ``c_pcl_addr_sel_change``
+     - ``iss_addr_sel`` taking a new value
+     - 2
+   * - ``c_pcl_desc_near_full``
+     - ``out_desc_room`` low, so fewer than two free descriptor slots
+     - 0
+   * - ``c_pcl_fifo_full_stalled``
+     - the packet FIFO full while ``m_axis`` holds a beat that is not taken (cycles)
+     - 11,452
+   * - ``c_pcl_wake_packet``
+     - the datapath clock started by ``s_axis_tvalid`` after it had stopped
+     - 47
+   * - ``c_pcl_wake_cmd``
+     - the datapath clock started by a CMD write after it had stopped
+     - 13
+   * - ``c_pcl_reset_mid_packet``
+     - ``rst_n`` asserted with a packet part way through ``s_axis`` or ``m_axis`` (seven counts a reset)
+     - 21
+   * - ``c_pcl_access_first_cycle``
+     - ``psel`` high in the first cycle after the internal reset
+     - 26

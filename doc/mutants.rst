@@ -4,8 +4,8 @@ Mutants
 The mutant flow puts one-line faults into the RTL, one at a time, and
 checks that a test notices each of them. The faults sit on lines that were
 drawn once at random, 30 across al_enc, al_gcm, al_frg, al_sad, al_ras,
-al_dec and the CSR block, and 10 across the units of al_kex. Half of each
-draw is in control logic. They are kept in ``dv/mutants/mutants.tsv``,
+al_dec and the CSR block, 10 across the units of al_kex and 10 across those
+of al_pcl. Half of each draw is in control logic. They are kept in ``dv/mutants/mutants.tsv``,
 whose rows were committed before their first run. ``make mutants`` runs the
 whole table.
 
@@ -450,3 +450,128 @@ and after the fault, with al_kex_mul64, which is the same in both, read as a
 black box, and proves them equal in about a minute. The waiver line for m39
 is in ``dv/mutants/waivers.txt`` and counts only while that proof passes.
 With m27 it is the second and last waiver the rules allow.
+
+al_pcl
+------
+
+al_pcl got its own draw of 10 rows, m44 to m53, with
+``dv/mutants/draw.py --pcl --add 10`` from commit 48dc310 and the phrase
+``alliston-pcl-mutants-1``. Each of the eleven files of ``rtl/pcl`` is a
+unit of its own, named after the file (``pcl_parse`` for al_pcl_parse.v,
+``pcl`` for the top al_pcl.v). The candidate rules, the operators and the
+largest-remainder shares are those above, five rows for each class.
+
+A row runs on the fastest test that contains its unit. al_pcl_exact and
+al_pcl_hash are in the exact-table testbench, al_pcl_trie and
+al_pcl_trie_level in the trie testbench. The exact-table testbench drives
+the issue bus itself and has no al_pcl_issue, so the issue stage runs under
+the top-level tests with every other unit. ``run.sh`` builds a top-level
+row with ``make -f dv/pcl/pcl.mk pcl-build``.
+
+============== ============= ========== =========================================
+Unit           Control lines Data lines Test of its rows
+============== ============= ========== =========================================
+pcl_parse      36            30         ``make -f dv/pcl/pcl.mk pcl-test``
+pcl_issue      9             9          ``make -f dv/pcl/pcl.mk pcl-test``
+pcl_hash       1             6          ``make -C dv/unit/pcl_exact test``
+pcl_exact      19            28         ``make -C dv/unit/pcl_exact test``
+pcl_trie_level 32            15         ``make -C dv/unit/pcl_trie test``
+pcl_trie       9             9          ``make -C dv/unit/pcl_trie test``
+pcl_rule       35            28         ``make -f dv/pcl/pcl.mk pcl-test``
+pcl_out        39            20         ``make -f dv/pcl/pcl.mk pcl-test``
+pcl_cmd        46            69         ``make -f dv/pcl/pcl.mk pcl-test``
+pcl_csr        52            62         ``make -f dv/pcl/pcl.mk pcl-test``
+pcl            7             0          ``make -f dv/pcl/pcl.mk pcl-test``
+============== ============= ========== =========================================
+
+The shares came out as one control row each for al_pcl_parse, al_pcl_rule,
+al_pcl_out, al_pcl_cmd and al_pcl_csr, and one data row each for
+al_pcl_parse, al_pcl_exact, al_pcl_rule, al_pcl_cmd and al_pcl_csr. Note
+that ``count_q`` in m51 is a data line, because the control words are
+looked for only after the first part of a name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 20 8 18 18 20
+
+   * - Row
+     - Unit
+     - Line
+     - Class
+     - Fault
+     - Test
+     - Result
+   * - m44
+     - pcl_parse
+     - al_pcl_parse.v:127
+     - data
+     - ``&&`` to ``||``
+     - top level
+     - not run yet
+   * - m45
+     - pcl_parse
+     - al_pcl_parse.v:137
+     - control
+     - ``&&`` to ``||``
+     - top level
+     - not run yet
+   * - m46
+     - pcl_exact
+     - al_pcl_exact.v:225
+     - data
+     - ``1'b0`` to ``1'b1``
+     - unit pcl_exact
+     - not run yet
+   * - m47
+     - pcl_rule
+     - al_pcl_rule.v:167
+     - data
+     - AND term dropped
+     - top level
+     - not run yet
+   * - m48
+     - pcl_rule
+     - al_pcl_rule.v:185
+     - control
+     - ``||`` to ``&&``
+     - top level
+     - not run yet
+   * - m49
+     - pcl_out
+     - al_pcl_out.v:241
+     - control
+     - ``1'b0`` to ``1'b1``
+     - top level
+     - not run yet
+   * - m50
+     - pcl_cmd
+     - al_pcl_cmd.v:299
+     - control
+     - ``==`` to ``!=``
+     - top level
+     - not run yet
+   * - m51
+     - pcl_cmd
+     - al_pcl_cmd.v:337
+     - data
+     - ``==`` to ``!=``
+     - top level
+     - not run yet
+   * - m52
+     - pcl_csr
+     - al_pcl_csr.v:323
+     - control
+     - ``==`` to ``!=``
+     - top level
+     - not run yet
+   * - m53
+     - pcl_csr
+     - al_pcl_csr.v:466
+     - data
+     - ``==`` to ``!=``
+     - top level
+     - not run yet
+
+The rows are committed before any of them runs, and their first run takes
+only them (``dv/mutants/run.sh m44 m45 ... m53``). Both waivers of the
+table are taken by m27 and m39, so a survivor here needs a new test.

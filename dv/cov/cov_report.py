@@ -101,7 +101,7 @@ def load_plan(path, prefix=None, skip_prefix=None):
             parts = line.split(None, 2)
             if prefix and not parts[0].startswith(prefix):
                 continue
-            if skip_prefix and parts[0].startswith(skip_prefix):
+            if skip_prefix and parts[0].startswith(tuple(skip_prefix)):
                 continue
             state = parts[1] if len(parts) > 1 else "hit"
             if state not in ("hit", "excluded", "gap"):
@@ -130,7 +130,8 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--cover-plan", help="cover points of the test plan with their states")
     parser.add_argument("--plan-prefix", help="check only the plan's points named with this prefix")
-    parser.add_argument("--plan-skip-prefix", help="leave out the plan's points named with this prefix")
+    parser.add_argument("--plan-skip-prefix", action="append", default=[],
+                        help="leave out the plan's points named with this prefix, may be repeated")
     parser.add_argument("--units", help="comma-separated units to report, all units of rtl/ if left out")
     parser.add_argument("merged")
     args = parser.parse_args()

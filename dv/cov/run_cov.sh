@@ -137,7 +137,7 @@ done
 verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat || fail "merge failed"
 python3 dv/cov/cov_report.py --root "$root" --exclusions dv/cov/exclusions.txt \
   --rtl-dat "$out/rtl.dat" --missed "$out/missed.txt" --minimum "$minimum" \
-  --cover-plan dv/cov/cover_points.txt --plan-skip-prefix c_kex_ \
+  --cover-plan dv/cov/cover_points.txt --plan-skip-prefix c_kex_ --plan-skip-prefix c_pcl_ \
   "$out/merged.dat" | tee "$out/report.txt"
 report=${PIPESTATUS[0]}
 [ -s "$out/rtl.dat" ] || fail "no RTL coverage written"

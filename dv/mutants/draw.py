@@ -25,6 +25,19 @@ KEX_TESTS = {
     "kex_ram": "make -C dv/unit/kex_arith test",
     "kex": "make -f dv/kex/kex.mk kex-test",
 }
+
+# al_pcl units are single files of rtl/pcl/ too. Units without a testbench of
+# their own run under the top-level tests.
+PCL_UNITS = ["pcl_parse", "pcl_issue", "pcl_hash", "pcl_exact", "pcl_trie_level", "pcl_trie",
+             "pcl_rule", "pcl_out", "pcl_cmd", "pcl_csr", "pcl"]
+PCL_SEED = "alliston-pcl-mutants-1"
+PCL_TOP_TEST = "make -f dv/pcl/pcl.mk pcl-test"
+PCL_TESTS = {
+    "pcl_hash": "make -C dv/unit/pcl_exact test",
+    "pcl_exact": "make -C dv/unit/pcl_exact test",
+    "pcl_trie_level": "make -C dv/unit/pcl_trie test",
+    "pcl_trie": "make -C dv/unit/pcl_trie test",
+}
 HEADER = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
 # A name part from this list makes the assigned signal control
@@ -47,6 +60,10 @@ LABEL = re.compile(r"^((?:[A-Za-z_]\w*|\d+'[bdh][0-9a-fA-F_xz]+|\d+)(?:\s*,\s*(?
 ASSIGN = re.compile(r"^(assign\s+)?([A-Za-z_][\w.]*|\{[^}]*\})\s*(\[[^=]*\])?\s*(<=|=)(?!=)")
 TOKEN = re.compile(r"\s+|\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xzXZ?]+|\d+|[A-Za-z_$][\w$]*|"
                    r"<<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|~&|~\||~\^|\^~|\+:|-:|.")
+
+
+def block_of(unit):
+    return "kex" if unit in KEX_UNITS else "pcl" if unit in PCL_UNITS else "ipsec"
 
 
 def git_show(path):
@@ -330,7 +347,9 @@ def main():
     ap.add_argument("--count", type=int, default=30)
     ap.add_argument("--work", default="build/mutants")
     ap.add_argument("--commit", default="HEAD", help="tree to draw from")
-    ap.add_argument("--kex", action="store_true", help="draw from the al_kex units")
+    block_arg = ap.add_mutually_exclusive_group()
+    block_arg.add_argument("--kex", action="store_true", help="draw from the al_kex units")
+    block_arg.add_argument("--pcl", action="store_true", help="draw from the al_pcl units")
     args = ap.parse_args()
     global COMMIT
     COMMIT = args.commit
@@ -342,16 +361,19 @@ def main():
         with open(args.table) as handle:
             existing = [line.rstrip("\n").split("\t") for line in handle][1:]
     total = args.add or args.count
-    # Each block keeps its own phrase, so a later al_kex draw leaves the IPsec draw alone
-    units = KEX_UNITS if args.kex else UNITS
-    earlier = [r for r in existing if (r[1] in KEX_UNITS) == args.kex]
-    base = KEX_SEED if args.kex else SEED
+    # Each block keeps its own phrase, so a later draw of one block leaves the others alone
+    block = "kex" if args.kex else "pcl" if args.pcl else "ipsec"
+    units, base = {"kex": (KEX_UNITS, KEX_SEED), "pcl": (PCL_UNITS, PCL_SEED),
+                   "ipsec": (UNITS, SEED)}[block]
+    earlier = [r for r in existing if block_of(r[1]) == block]
     phrase = base if not earlier else f"{base}+{len(earlier)}"
 
     pool, one_bits = [], {}
     for unit in units:
         if args.kex:
             files = [f"rtl/kex/al_{unit}.v"]
+        elif args.pcl:
+            files = [f"rtl/pcl/al_{unit}.v"]
         else:
             files = subprocess.run(["git", "ls-tree", "--name-only", COMMIT, f"rtl/{unit}/"],
                                    check=True, capture_output=True, text=True).stdout.split()
@@ -386,7 +408,12 @@ def main():
             continue
         quota[cls][unit] -= 1
         taken.add((path, text))
-        test = KEX_TESTS[unit] if args.kex else f"make -C dv/unit/{unit} test"
+        if args.kex:
+            test = KEX_TESTS[unit]
+        elif args.pcl:
+            test = PCL_TESTS.get(unit, PCL_TOP_TEST)
+        else:
+            test = f"make -C dv/unit/{unit} test"
         rows.append([unit, path, str(number), cls, text, new.strip(), test])
         if len(rows) == total:
             break

@@ -32,9 +32,11 @@ run_row() {
     result="line gone"
   else
     [ "$at" = "$line" ] || moved=" (now line $at)"
-    # The build target is named after the test target: test to build, kex-test to kex-build
+    # The build target is named after the test target: test to build, kex-test to
+    # kex-build, pcl-test to pcl-build
     case $test in
       *kex-test) build="${test%kex-test}kex-build" ;;
+      *pcl-test) build="${test%pcl-test}pcl-build" ;;
       *) build="${test% test} build" ;;
     esac
     (cd "$dir" && timeout "$build_limit" $build SEED="$seed") > "$log" 2>&1
