@@ -138,7 +138,7 @@ Signal              Width                   Dir Meaning
 =================== ======================= === =====================================================
 iss_*               as above                in  issue bus
 exa_hit             1                       out in cycle PCL_LAT_LOOKUP after the slot's issue
-exa_rule            PCL_RULE_IDX_W          out
+exa_rule            PCL_RULE_IDX_W          out 0 without a hit
 exa_ret_valid       1                       out one-cycle pulse for an XPROBE or XREAD
 exa_ret_match       4                       out XPROBE: entry holds the key, bit 2·bank + way
 exa_ret_free        4                       out XPROBE: entry is invalid
@@ -159,7 +159,7 @@ Signal              Width                   Dir Meaning
 =================== ======================= === =====================================================
 iss_*               as above                in  issue bus
 tri_hit             1                       out in cycle PCL_LAT_LOOKUP after the slot's issue
-tri_rule            PCL_RULE_IDX_W          out
+tri_rule            PCL_RULE_IDX_W          out 0 without a hit
 tri_ret_valid       1                       out one-cycle pulse for a TREAD
 tri_ret_entry       PCL_TRIE_ENTRY_W        out
 tri_busy            1                       out a slot is in the unit

@@ -159,12 +159,12 @@ module al_pcl_rule (
       PCL_HIT_DEFAULT;
   wire [RULE_ADDR_W-1:0] sel_rule = exa_hit ? exa_rule[RULE_ADDR_W-1:0] : tri_rule[RULE_ADDR_W-1:0];
 
-  // Reserved rule bits are stored as zero
+  // The command engine masks the reserved bits of the word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       default_q <= {PCL_RULE_W{1'b0}};
     end else if (sel_default) begin
-      default_q <= side_word_q & PCL_RULE_MASK;
+      default_q <= side_word_q;
     end
   end
 
