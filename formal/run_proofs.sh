@@ -4,7 +4,7 @@ set -u
 formal=$(cd "$(dirname "$0")" && pwd)
 out=${1:-$formal/../build/formal}
 jobs=${2:-4}
-proofs="gcm_ksq fifo_ram:direct fifo_ram:staged ras_pages sad_replay:commit sad_replay:window kex_seq:small kex_seq:full"
+proofs="gcm_ksq fifo_ram:direct fifo_ram:staged ras_pages sad_replay:commit sad_replay:window kex_seq:small kex_seq:full pcl_order:issue pcl_order:exact pcl_order:trie pcl_order:rule pcl_order:verdict"
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 export TMPDIR=/tmp
@@ -31,8 +31,9 @@ for proof in $proofs; do
   [ "$task" = "$proof" ] && task=
   name=$file${task:+_$task}
   status=$(awk '{print $1}' "$out/$name/status" 2>/dev/null)
-  mode=$(awk '$1 == "mode" {print $2}' "$formal/$file.sby")
-  depth=$(awk '$1 == "depth" {print $2}' "$formal/$file.sby")
+  # A task may set its own mode and depth
+  mode=$(awk -v t="$task:" '$1 == "mode" {m = $2} $1 == t && $2 == "mode" {m = $3} END {print m}' "$formal/$file.sby")
+  depth=$(awk -v t="$task:" '$1 == "depth" {d = $2} $1 == t && $2 == "depth" {d = $3} END {print d}' "$formal/$file.sby")
   secs=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$out/$name.log" | tail -n 1)
   case "$status:$mode" in
     PASS:prove) result="proved by induction (k = $depth)" ;;

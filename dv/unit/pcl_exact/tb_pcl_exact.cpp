@@ -361,7 +361,7 @@ class Bench {
         ++checked_;
         bool hit = top_->exa_hit;
         int rule = top_->exa_rule;
-        if (hit != k.want.hit || (hit && rule != k.want.rule)) {
+        if (hit != k.want.hit || rule != (hit ? k.want.rule : 0)) {
           fail("key %s: want hit %d rule %d, got hit %d rule %d", hex(k.key).c_str(), k.want.hit,
                k.want.rule, hit, rule);
         }

@@ -341,6 +341,9 @@ class Bench {
       Result got;
       got.hit = top_->tri_hit;
       got.rule = top_->tri_rule;
+      if (!got.hit && got.rule != 0) {
+        fail("address %08x: rule %d without a hit", k.addr, got.rule);
+      }
       if (!k.want.known) {
         ++skipped_;
       } else {
