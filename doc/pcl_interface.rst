@@ -65,6 +65,9 @@ protected flag as they arrived and the class of its rule on every beat.
 Packets leave in the order they arrived. A dropped packet does not appear
 on ``m_axis`` at all. The ingress length of a packet is the number of
 bytes ``tkeep`` marks in it, and every byte counter counts ingress lengths.
+A packet is at most 16,383 bytes long, as at the ports of Alliston-IPsec.
+A longer packet is classified and forwarded or dropped as any other, but
+PERMIT_BYTES counts it as 16,383 bytes.
 
 Classification
 --------------
