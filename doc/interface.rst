@@ -398,6 +398,13 @@ access phase starts while ``pready`` is still low after reset has its wait
 state in the first cycle after ``pready`` would have risen, so it waits one
 cycle longer than any other access.
 
+The address is decoded in the setup phase. ``pready`` and ``pslverr`` are
+flops loaded at the end of the cycle before, and ``prdata`` comes from
+registers picked by flops, so no APB output depends on an APB input in the
+same cycle. A shadow or SA_CMD write is still judged on SA_CMD_STATUS.BUSY
+in the cycle that completes it, and STATUS, IRQ_STATUS, SA_CMD_STATUS and
+PWR_EN are read in that cycle.
+
 =========== ================ ==== ===========================================================
 Address     Name             Type Contents
 =========== ================ ==== ===========================================================

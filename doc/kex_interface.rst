@@ -166,7 +166,8 @@ and respond with ``pslverr`` without a wait state. Writes to read-only
 registers are ignored without error. Every register except the operand
 window can be read and written at any time, also during initialization and
 while a command runs. A CTRL write or a window access is refused when INIT
-or BUSY is 1 in the first cycle of its access phase.
+or BUSY is 1 in the first cycle of its access phase. One that is set up
+during INIT waits a cycle for this check, as given under Wait states.
 
 =========== ============ ==== ===============================================================
 Address     Name         Type Contents
@@ -227,12 +228,28 @@ to 0x1FF) is not part of the window.
 Wait states
 ~~~~~~~~~~~
 
-A register access has no wait state. A window write has no wait state and a
-window read has exactly one, where ``prdata`` is valid in the second cycle
-of the access phase. If the engine clock is stopped in the setup phase of a
-window access (STATUS.CLK_ON would read 0 in that cycle), the access starts
-the clock and has exactly one more wait state. A window access refused with
-``pslverr`` has no wait state.
+Every access is decoded in its setup phase, and ``pready``, ``pslverr`` and
+the selects of ``prdata`` are flops, so no APB output depends on an APB
+input in the same cycle. A window read lands the RAM word in a register at
+the end of the cycle after the RAM read and returns it in the next cycle.
+
+================================================ ===========
+Access                                           Wait states
+================================================ ===========
+register access, CTRL included                   0
+window write                                     0
+window read                                      2
+refused for its address, an unknown code or BUSY 0
+================================================ ===========
+
+Two cases add one wait state. A window access whose setup phase finds the
+engine clock stopped (STATUS.CLK_ON would read 0 in that cycle) spends it
+starting the clock. A CTRL write of a known code or a window access that is
+set up while INIT is 1 spends it on the INIT check, and it is refused if
+INIT is still 1 in that cycle or taken with the wait states above if INIT
+fell at its start. The clock runs throughout initialization, so no access
+gets both. For example, a window read set up in the last cycle of
+initialization has three wait states and returns the word.
 
 Power
 -----

@@ -72,6 +72,11 @@ at a time, by construction: al_kex_apb only while the engine is idle, and
 the sequencer issues one operation at a time and does its own accesses only
 while no operation runs.
 
+al_kex_apb loads ``ram_rdata_a`` into a register of its own in every cycle,
+with nothing in front of it, and a window read takes its word from that
+register one cycle after the read data appears. The macro output therefore
+has a whole cycle to reach the register, and ``prdata`` starts at flops.
+
 APB unit to sequencer
 ---------------------
 

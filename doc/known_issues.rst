@@ -47,8 +47,12 @@ Missed targets
 
 Timing at 80 MHz was worked on twice, first by placing every unit alone
 and fixing its worst paths, then with the fixes of the RTL review. The best
-figures are below, all from a unit placed alone by ``make synth SYN_PLACE=1`` at the
-slow corner with the block's 5 ns port budgets.
+figures are below, all from a unit placed alone by ``make synth
+SYN_PLACE=1`` at the slow corner with the block's 5 ns port budgets.
+al_pwr_csr meets 80 MHz placed alone, with +0.49 ns at the slow corner
+and +3.06 ns register to register (``make synth SYN_PLACE=1
+SYN_TOP=al_pwr_csr SYN_FILES=rtl/csr.f``), because its APB completion comes
+from flops and ``make ports`` finds no path from an input to an output.
 
 .. list-table::
    :header-rows: 1
@@ -57,22 +61,18 @@ slow corner with the block's 5 ns port budgets.
    * - Item
      - Best figure and reason
    * - al_ras setup
-     - -0.49 ns register to register (``make synth SYN_PLACE=1 SYN_TOP=al_ras
-       SYN_FILES=rtl/ras.f``), from the page-table macro through 3.6 ns of
-       wire into the enable mux of its landing register, which placement
-       put far from the macro. The run was on the RTL before the
-       ingress-length check of the fragment writer was reduced, whose path
-       then failed by 0.34 ns, and the unit has not been placed since. The
-       write paths into the macros and the port paths no longer fail, and
-       the per-unit path check finds no path from an input to an output.
-   * - al_pwr_csr setup
-     - -0.23 ns port to port (``make synth SYN_PLACE=1 SYN_TOP=al_pwr_csr
-       SYN_FILES=rtl/csr.f``), from ``penable`` through a NAND and a
-       4-input NOR into ``pslverr``. The APB completion decodes ``psel``
-       and ``penable`` in the access cycle by design, and under the two
-       5 ns port budgets 2.25 ns is left, of which the weak NOR driving
-       the port wire takes 1.69 ns. An earlier placement of the same logic
-       had +0.20 ns. Register to register the unit has +2.50 ns.
+     - -0.36 ns register to register (``make synth SYN_PLACE=1 SYN_TOP=al_ras
+       SYN_FILES=rtl/ras.f``), from the read pointer of the parser's
+       fragment queue through the queue's read mux and the 64 key compares
+       of the context CAM into the match register. Every macro output of the
+       unit lands in a register with nothing in front, but placement put
+       the page-table landing register 3.1 ns of wire away from its macro,
+       so that path fails by 0.20 ns. The path from the beat
+       queue read pointer into the drop statistics register, which failed by
+       0.34 ns through the ingress-length check before that check was
+       reduced, has +0.03 ns, and the fragment writer's spill flag has
+       +3.05 ns. The per-unit path check finds no path from an input to an
+       output.
 
 Weaknesses
 ----------
@@ -124,10 +124,6 @@ Weaknesses
        may already be working on that datagram. Without a next fragment
        its pages stay held until the timeout. A fragment set up while the
        dropped one still arrives is dropped without poisoning.
-   * - Read enables of the two-port macros
-     - The whole-packet FIFO and the free page list register their write
-       pins only. Their read enable still comes from the prefetch count
-       through two gates, and their read address from a flop.
    * - RAS_TIMEOUT of 65,535 never times out
      - The age is a 16-bit difference compared with ``>``, so it never
        exceeds 65,535 ticks, and such a datagram is dropped only by
@@ -168,15 +164,17 @@ al_kex
    * - Window read path of al_kex at the slow corner
      - The first al_kex layout that reached clock tree synthesis (``make pnr
        PNR_TOP=al_kex PNR_FILES=rtl/kex.f PNR_UTILIZATION=45``, RTL
-       023633b) has -1.63 ns setup from an operand RAM macro through the
+       023633b) had -1.63 ns setup from an operand RAM macro through the
        half select of al_kex_apb to the ``prdata`` port, where the macro's
        clock-to-output, the gated clock's insertion delay and the 5 ns
-       output budget meet. The fix is a ``prdata`` register with one more
-       wait state on window reads, which changes the interface; it is not
-       made yet. Two earlier runs were stopped at the floorplan after its
-       timing showed the paths now fixed in al_kex_arith (-4.27 ns into the
-       adders from the macro outputs) and al_kex_mont (-2.80 ns through two
-       adders in one cycle).
+       output budget meet. al_kex_apb now lands port A in a register and
+       returns a window word from it a cycle later, so a window read has
+       two wait states, and ``make ports SYN_TOP=al_kex SYN_FILES=rtl/kex.f``
+       finds no path from an input to an output. No layout has been run on
+       this RTL, so the path is not timed yet. Two earlier runs were
+       stopped at the floorplan after its timing showed the paths now fixed
+       in al_kex_arith (-4.27 ns into the adders from the macro outputs)
+       and al_kex_mont (-2.80 ns through two adders in one cycle).
    * - al_kex layout not finished, cell count
      - The layout above had not finished routing when it was last read, so
        al_kex has no routed figure, no DRC result and no routed power. The

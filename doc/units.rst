@@ -277,12 +277,11 @@ Run flag
    and valid for its own side of each handshake, so it always agrees with
    its neighbour on a transfer. Because the flag is a register, none of
    these units has a combinational path from an input port to an output
-   port. al_pwr_csr has none either, apart from its APB completion
-   (``pready``, ``pslverr`` and ``prdata``), which decodes ``psel`` and
-   ``penable`` in the access cycle. al_ras still gates its readies with
-   ``pwr_en`` and ``csr_init_done`` directly.
-   ``syn/io_paths.tcl`` lists these paths for one unit, and the per-unit
-   run of ``make synth`` fails on any other.
+   port. al_pwr_csr has none either, because its APB completion is decoded
+   in the setup phase and ``pready`` and ``pslverr`` are flops. al_ras
+   still gates its readies with ``pwr_en`` and ``csr_init_done`` directly.
+   ``syn/io_paths.tcl`` lists every such path of one unit, and
+   ``make ports`` and the per-unit run of ``make synth`` fail on any.
 
    The flag can be low while the enable is still high, in the hysteresis
    after the unit went idle. A request that arrives then waits one cycle

@@ -6,6 +6,7 @@ rtl/common/al_fifo.v
 rtl/common/al_fifo_ram.v
 rtl/common/al_clk_gate.v
 rtl/ras/al_ras_ram.v
+rtl/ras/al_ras_fifo.v
 rtl/ras/al_ras_parse.v
 rtl/ras/al_ras_whole.v
 rtl/ras/al_ras_drop.v

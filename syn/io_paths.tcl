@@ -1,13 +1,8 @@
-# Combinational paths from input to output ports of one unit, failing on any not allowed
+# Combinational paths from input to output ports of one unit, failing on any
 set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set top $::env(SYN_TOP)
 set files $::env(SYN_FILES)
 set out $::env(SYN_OUT)
-
-# The APB completion of al_pwr_csr decodes the bus request in its own cycle
-set allowed {
-  al_pwr_csr {pready pslverr prdata} {psel penable pwrite paddr}
-}
 
 yosys read_liberty -lib $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 foreach lib [glob $pdk/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib] {
@@ -53,16 +48,8 @@ set report [open $out/io_paths.rpt w]
 set failed 0
 foreach output $reached {
   foreach input [select_list "w:$output %ci* $inputs %i"] {
-    set status fail
-    foreach {unit outputs sources} $allowed {
-      if {$unit eq $top && $output in $outputs && $input in $sources} {
-        set status allowed
-      }
-    }
-    if {$status eq "fail"} {
-      incr failed
-    }
-    puts $report "$status $input -> $output"
+    incr failed
+    puts $report "fail $input -> $output"
   }
 }
 puts $report "io_paths_failing $failed"

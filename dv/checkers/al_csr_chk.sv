@@ -11,6 +11,7 @@ module al_csr_chk (
     input logic [11:0] paddr,
     input logic [31:0] pwdata,
     input logic pready,
+    input logic pslverr,
     input logic [7:0] pwr_en,
     input logic stats_busy,
     input logic [47:0] stats_hit,
@@ -135,6 +136,13 @@ module al_csr_chk (
   a_stat_wait :
   assert property (p_stat_wait)
   else $error("statistics read without its wait state");
+
+  property p_error_with_ready;
+    @(posedge clk) disable iff (!rst_n) pslverr |-> (psel && penable && pready);
+  endproperty
+  a_error_with_ready :
+  assert property (p_error_with_ready)
+  else $error("pslverr outside the last cycle of an access");
 
   // Power control
   a_reset_enables :
@@ -424,6 +432,7 @@ bind al_pwr_csr al_csr_chk u_csr_chk (
     .paddr(paddr),
     .pwdata(pwdata),
     .pready(pready),
+    .pslverr(pslverr),
     .pwr_en(pwr_en),
     .stats_busy(stats_busy),
     .stats_hit(u_stats.hit_s2),

@@ -106,9 +106,10 @@ module al_kex_chk (
   end
 
   // Expected outcome of each access. The address and the clock state come
-  // from the setup phase, INIT and BUSY from each access-phase cycle, which
-  // agree for every cycle of an accepted access. An access phase already
-  // running in the first cycle after reset is taken there and waits once more.
+  // from the setup phase, INIT and BUSY from the first cycle of the access
+  // phase. A start or window access set up during INIT waits once for that
+  // verdict. An access phase already running in the first cycle after reset
+  // is taken there and waits once more.
   logic live_q;
   logic decoded_q;
   logic listed_q;
@@ -116,6 +117,9 @@ module al_kex_chk (
   logic window_q;
   logic write_q;
   logic stopped_q;
+  logic init_setup_q;
+  logic judged_q;
+  logic refused_q;
   logic [1:0] waits_q;
   logic capture;
   logic [11:0] word_addr;
@@ -124,7 +128,9 @@ module al_kex_chk (
   logic engine_idle;
   logic ctrl_write;
   logic code_known;
+  logic refused_now;
   logic refused;
+  logic init_hold;
   logic [1:0] waits_due;
   logic in_access;
   logic completes;
@@ -137,8 +143,10 @@ module al_kex_chk (
   assign engine_idle = seq_init_done && !busy_now;
   assign ctrl_write = pwrite && word_addr == KEX_REG_CTRL;
   assign code_known = pwdata[3:0] >= KEX_CMD_X25519 && pwdata[3:0] <= KEX_CMD_CLEAR;
-  assign refused = !listed_q || (needs_idle_q && !engine_idle);
-  assign waits_due = (window_q && !refused) ? 2'(!write_q) + 2'(stopped_q) : 2'd0;
+  assign refused_now = !listed_q || (needs_idle_q && !engine_idle);
+  assign refused = judged_q ? refused_q : refused_now;
+  assign init_hold = listed_q && needs_idle_q && init_setup_q;
+  assign waits_due = 2'(init_hold) + ((window_q && !refused) ? 2'(!write_q) * 2'd2 + 2'(stopped_q) : 2'd0);
   assign in_access = psel && penable && live_q && decoded_q;
   assign completes = in_access && pready;
   assign ctrl_accept = needs_idle_q && !window_q && !refused;
@@ -152,6 +160,9 @@ module al_kex_chk (
       window_q <= 1'b0;
       write_q <= 1'b0;
       stopped_q <= 1'b0;
+      init_setup_q <= 1'b0;
+      judged_q <= 1'b0;
+      refused_q <= 1'b0;
       waits_q <= 2'd0;
     end else begin
       live_q <= 1'b1;
@@ -162,11 +173,17 @@ module al_kex_chk (
         window_q <= in_window;
         write_q <= pwrite;
         stopped_q <= !apb_eng_en;
+        init_setup_q <= !seq_init_done;
+        judged_q <= 1'b0;
         waits_q <= 2'd0;
       end else if (completes) begin
         decoded_q <= 1'b0;
       end else if (in_access) begin
         waits_q <= waits_q + 2'd1;
+      end
+      if (in_access && !judged_q) begin
+        judged_q  <= 1'b1;
+        refused_q <= refused_now;
       end
     end
   end

@@ -234,7 +234,7 @@ Access Env::checked(bool is_write, uint16_t addr, uint32_t data) {
   if (a.slverr != r.slverr)
     error("APB %s of 0x%03x (setup in cycle %llu): pslverr %d, expected %d", kind, addr,
           static_cast<unsigned long long>(a.setup), a.slverr, r.slverr);
-  const int base = is_write ? 0 : 1;
+  const int base = is_write ? 0 : 2;
   const bool either = r.waits_either && (a.waits == base || a.waits == base + 1);
   if (a.waits != r.waits && !either)
     error("APB %s of 0x%03x (setup in cycle %llu): %d wait states, expected %d", kind, addr,

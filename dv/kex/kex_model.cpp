@@ -557,10 +557,16 @@ uint32_t Model::cycles(uint64_t t) const {
   return uint32_t(last_cycles_);
 }
 
+// A window read lands the RAM word in a register before prdata, so it waits
+// in its RAM cycle and its data cycle
 int Model::window_waits(uint64_t setup, bool is_write, bool* either) {
   bool stopped = !clock_on(setup, either);
-  return (is_write ? 0 : 1) + (stopped ? 1 : 0);
+  return (is_write ? 0 : 2) + (stopped ? 1 : 0);
 }
+
+// An access that needs an idle engine and is set up during INIT waits once
+// for the verdict on INIT in its first access cycle
+int Model::init_waits(uint64_t setup) const { return init_at(setup) ? 1 : 0; }
 
 Response Model::read_decoded(uint64_t setup, uint16_t addr) {
   const uint64_t access = setup + 1;
@@ -568,12 +574,14 @@ Response Model::read_decoded(uint64_t setup, uint16_t addr) {
   Response r;
   const uint16_t word = addr & 0xffc;
   if (word >= reg::kWindow && word < reg::kWindowEnd) {
+    r.waits = init_waits(setup);
     if (init_at(access) || busy_at(access)) {
       r.slverr = true;
       return r;
     }
-    r.waits = window_waits(setup, false, &r.waits_either);
-    note_activity(access, access + uint64_t(r.waits));
+    r.waits += window_waits(setup, false, &r.waits_either);
+    // The clock runs up to the data cycle, the one before the completion
+    note_activity(access, access + uint64_t(r.waits) - 1);
     int slot = (word - reg::kWindow) / 32;
     if (slot != kSlotKey && slot != kSlotNonce) r.data = slots_[size_t(slot)][size_t((word >> 2) & 7)];
     return r;
@@ -604,11 +612,12 @@ Response Model::write_decoded(uint64_t setup, uint16_t addr, uint32_t data) {
   Response r;
   const uint16_t word = addr & 0xffc;
   if (word >= reg::kWindow && word < reg::kWindowEnd) {
+    r.waits = init_waits(setup);
     if (init_at(access) || busy_at(access)) {
       r.slverr = true;
       return r;
     }
-    r.waits = window_waits(setup, true, &r.waits_either);
+    r.waits += window_waits(setup, true, &r.waits_either);
     note_activity(access, access + uint64_t(r.waits));
     slots_[size_t((word - reg::kWindow) / 32)][size_t((word >> 2) & 7)] = data;
     return r;
@@ -621,6 +630,7 @@ Response Model::write_decoded(uint64_t setup, uint16_t addr, uint32_t data) {
       break;
     case reg::kCtrl: {
       uint8_t code = uint8_t(data & 15);
+      if (is_known_command(code)) r.waits = init_waits(setup);
       if (!is_known_command(code) || init_at(access) || busy_at(access)) {
         r.slverr = true;
         break;
@@ -630,7 +640,7 @@ Response Model::write_decoded(uint64_t setup, uint16_t addr, uint32_t data) {
       error_ = 0;
       running_ = true;
       code_ = code;
-      start_ = access;
+      start_ = access + uint64_t(r.waits);
       outcome_ = compute(code, slots_);
       length_ = expected_length(code, outcome_.early);
       break;

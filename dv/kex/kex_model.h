@@ -133,6 +133,7 @@ class Model {
   Response read(uint64_t setup, uint16_t addr);
   Response write(uint64_t setup, uint16_t addr, uint32_t data);
   int window_waits(uint64_t setup, bool is_write, bool* either);
+  int init_waits(uint64_t setup) const;
 
   // State in cycle t, after advance(t)
   bool init_at(uint64_t t) const;

@@ -1,9 +1,9 @@
 // APB4 register file, SA shadow registers, command interface and interrupt
 //
-// The address is decoded in the setup phase, and pslverr comes from flops
-// in the access phase. prdata picks one of eight block registers by the
-// registered address, each loaded in the setup phase with the addressed word
-// of its block. Registers that events change (STATUS, IRQ_STATUS,
+// The address is decoded in the setup phase, and pready and pslverr are
+// flops loaded for the access phase. prdata picks one of eight block
+// registers by the registered address, each loaded in the setup phase with
+// the addressed word of its block. Registers that events change (STATUS, IRQ_STATUS,
 // SA_CMD_STATUS, PWR_EN) are selected in the setup phase and read live in the
 // access phase instead. A statistics read takes one wait state, in which the counter
 // picked by the registered index is copied into its own read register, so
@@ -165,14 +165,15 @@ module al_csr_apb (
 
   reg apb_live_q;
   reg stat_wait_q;
+  reg pready_q;
+  reg pslverr_q;
 
   // An access that starts while the reset is still being released waits in
   // its access phase, and its address is decoded again each waiting cycle
   wire apb_setup = psel && !penable;
   wire apb_waiting = psel && penable && !apb_live_q;
   wire apb_capture = apb_setup || apb_waiting;
-  wire apb_ready = apb_live_q && !stat_wait_q;
-  wire apb_access = psel && penable && apb_ready;
+  wire apb_access = psel && penable && pready_q;
   wire apb_write = apb_access && pwrite;
   wire [AL_APB_ADDR_W-1:0] word_addr = {paddr[AL_APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
 
@@ -214,8 +215,6 @@ module al_csr_apb (
   reg [BLOCK_SEL_W-1:0] block_q;
   wire [BLOCKS*WORD_W-1:0] block_read;
   reg [WORD_W-1:0] stat_rdata_q;
-  reg rd_error_q;
-  reg write_guarded_q;
   reg [AL_STAT_ID_W-1:0] stat_index_q;
   reg stat_high_q;
   reg [WORD_W-1:0] stat_hold_q;
@@ -306,8 +305,6 @@ module al_csr_apb (
     if (!rst_n) begin
       plain_read_q <= 1'b0;
       block_q <= {BLOCK_SEL_W{1'b0}};
-      rd_error_q <= 1'b0;
-      write_guarded_q <= 1'b0;
       stat_index_q <= {AL_STAT_ID_W{1'b0}};
       stat_high_q <= 1'b0;
       rd_live_q <= {LIVE_W{1'b0}};
@@ -315,8 +312,6 @@ module al_csr_apb (
       plain_read_q <= !pwrite && in_image;
       rd_live_q <= rd_live;
       block_q <= word_addr[BLOCK_LSB+:BLOCK_SEL_W];
-      rd_error_q <= !rd_listed;
-      write_guarded_q <= pwrite && (in_shadow || is_cmd);
       stat_index_q <= stat_index;
       stat_high_q <= stat_high;
     end
@@ -361,13 +356,29 @@ module al_csr_apb (
     if (!rst_n) begin
       apb_live_q  <= 1'b0;
       stat_wait_q <= 1'b0;
+      pready_q    <= 1'b0;
     end else begin
       apb_live_q  <= 1'b1;
       stat_wait_q <= apb_capture && stat_read;
+      pready_q    <= !(apb_capture && stat_read);
     end
   end
 
-  wire write_refused = write_guarded_q && cmd_busy_q;
+  // Error response, loaded for the cycle after the decode. Every access that
+  // can fail completes in that cycle, because a statistics read of a listed
+  // counter never fails. A guarded write is refused if CMD_BUSY is still set
+  // in its access phase, so we take the busy flag as it will be after a
+  // command that finishes in the setup phase.
+  wire cmd_busy_next = cmd_busy_q && !sad_cmd_done;
+  wire write_guarded = pwrite && (in_shadow || is_cmd);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pslverr_q <= 1'b0;
+    end else begin
+      pslverr_q <= apb_capture && (!rd_listed || (write_guarded && cmd_busy_next));
+    end
+  end
 
   // Lane enables come from al_gcm, so we show them one cycle late to keep
   // prdata off that port
@@ -405,8 +416,8 @@ module al_csr_apb (
   end
 
   assign prdata  = (plain_read_q ? block_read[block_q*WORD_W+:WORD_W] : stat_rdata_q) | live_value;
-  assign pready  = apb_ready;
-  assign pslverr = apb_access && (rd_error_q || write_refused);
+  assign pready  = pready_q;
+  assign pslverr = pslverr_q;
 
   // Plain register writes
   always @(posedge clk or negedge rst_n) begin

@@ -1,12 +1,12 @@
 // APB registers, command start and operand window of al_kex
 //
-// We decode the address of every access in its setup phase into flops and
-// judge INIT and BUSY in its access phase, so prdata comes from a register or
-// the RAM output through a small mux. A window access drives the operand RAM
-// from registered address and data, only in a cycle where apb_eng_en is 1,
-// and first spends one wait cycle turning the clock on if it was stopped.
-// apb_eng_en follows init, busy and window activity and stays on for HYST
-// more cycles.
+// Every access is decoded in its setup phase, and pready, pslverr and the
+// selects of prdata are flops, so no APB output follows an APB input in the
+// same cycle. A window access drives the operand RAM from registered address
+// and data in a cycle where apb_eng_en is 1, after one wake cycle if the
+// clock was stopped, and a window read lands the RAM word in a register
+// before it reaches prdata. apb_eng_en follows init, busy and window
+// activity and stays on for HYST more cycles.
 module al_kex_apb (
     clk,
     rst_n,
@@ -96,14 +96,17 @@ module al_kex_apb (
 
   // Access state
   reg live_q;
-  reg refuse_q;
+  reg pready_q;
+  reg pslverr_q;
   reg reg_read_q;
   reg reg_write_q;
   reg start_ok_q;
-  reg idle_needed_q;
+  reg start_go_q;
+  reg init_hold_q;
   reg [REG_INDEX_W-1:0] reg_index_q;
 
   // Window state
+  reg win_access_q;
   reg win_write_q;
   reg win_secret_q;
   reg win_half_q;
@@ -112,6 +115,8 @@ module al_kex_apb (
   reg wake_q;
   reg ram_cycle_q;
   reg data_cycle_q;
+  reg show_q;
+  reg [KEX_WORD_W-1:0] win_land_q;
 
   // Registers
   reg busy_q;
@@ -133,11 +138,8 @@ module al_kex_apb (
   // An access whose setup phase fell in the reset is decoded again in the
   // first cycle after it, which is a wait state.
   wire capture = psel && (!penable || !live_q);
+  wire apb_access = psel && penable && pready_q;
   wire engine_idle = seq_init_done && !busy_q;
-  wire window_ok = ram_cycle_q && engine_idle;
-  wire read_wait = window_ok && !win_write_q;
-  wire apb_ready = live_q && !wake_q && !read_wait;
-  wire apb_access = psel && penable && apb_ready;
 
   // Setup-phase decode
   wire [REG_INDEX_W-1:0] reg_index = paddr[WORD_LSB+:REG_INDEX_W];
@@ -149,31 +151,58 @@ module al_kex_apb (
   wire ctrl_write = pwrite && in_regs && (reg_index == IDX_CTRL);
   wire start_ok = ctrl_write && code_known;
   wire refuse = !(in_regs || in_window) || (ctrl_write && !code_known);
-  wire window_go = capture && in_window;
+  wire needs_idle = start_ok || in_window;
+
+  // Verdict on INIT and BUSY, taken for the first cycle of the access phase.
+  // BUSY of that cycle is known in the setup phase, because only this port
+  // starts a command. INIT is not, so an access that needs an idle engine
+  // and is set up during INIT is judged in its first access cycle and waits
+  // once.
+  wire busy_in_access = busy_q && !seq_done;
+  wire init_hold = capture && needs_idle && !seq_init_done;
+  wire decide = (capture && !init_hold) || init_hold_q;
+  wire decide_window = init_hold_q ? win_access_q : in_window;
+  wire decide_start = init_hold_q ? start_ok_q : start_ok;
+  wire decide_write = init_hold_q ? win_write_q : pwrite;
+  wire decide_refused = init_hold_q ? !engine_idle : (refuse || (needs_idle && busy_in_access));
+  wire go_window = decide && decide_window && !decide_refused;
+  wire go_start = decide && decide_start && !decide_refused;
+
+  // Wait states: the verdict cycle, the wake cycle, the RAM cycle of a read
+  // and its data cycle
+  wire read_ram_cycle = ram_cycle_q && !win_write_q;
+  wire wait_next = init_hold || (go_window && (!eng_en_q || !decide_write))
+      || (wake_q && !win_write_q) || read_ram_cycle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
+      pready_q <= 1'b0;
+      pslverr_q <= 1'b0;
+      init_hold_q <= 1'b0;
+      start_go_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
+      pready_q <= !wait_next;
+      pslverr_q <= decide && decide_refused;
+      init_hold_q <= init_hold;
+      start_go_q <= go_start;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refuse_q <= 1'b0;
-      reg_read_q <= 1'b0;
-      reg_write_q <= 1'b0;
-      start_ok_q <= 1'b0;
-      idle_needed_q <= 1'b0;
-      reg_index_q <= {REG_INDEX_W{1'b0}};
+      reg_read_q   <= 1'b0;
+      reg_write_q  <= 1'b0;
+      start_ok_q   <= 1'b0;
+      win_access_q <= 1'b0;
+      reg_index_q  <= {REG_INDEX_W{1'b0}};
     end else if (capture) begin
-      refuse_q <= refuse;
-      reg_read_q <= !pwrite && in_regs;
-      reg_write_q <= pwrite && in_regs;
-      start_ok_q <= start_ok;
-      idle_needed_q <= start_ok || in_window;
-      reg_index_q <= reg_index;
+      reg_read_q   <= !pwrite && in_regs;
+      reg_write_q  <= pwrite && in_regs;
+      start_ok_q   <= start_ok;
+      win_access_q <= in_window;
+      reg_index_q  <= reg_index;
     end
   end
 
@@ -185,7 +214,7 @@ module al_kex_apb (
       win_half_q   <= 1'b0;
       win_addr_q   <= {KEX_RAM_ADDR_W{1'b0}};
       win_wdata_q  <= {KEX_HALF_W{1'b0}};
-    end else if (window_go) begin
+    end else if (capture && in_window) begin
       win_write_q <= pwrite;
       win_secret_q <= (host_slot == SLOT_KEY) || (host_slot == SLOT_NONCE);
       win_half_q <= paddr[HALF_BIT];
@@ -196,25 +225,26 @@ module al_kex_apb (
     end
   end
 
-  // Window sequence: optional wake cycle, RAM cycle, then the read data cycle
-  // Init and busy are decided in the RAM cycle, the first of the access phase
-  // when the clock ran in setup. A stopped clock means an idle engine, since
-  // init and busy keep it on, so the wake cycle needs no such check.
+  // Window sequence: optional wake cycle, RAM cycle, then for a read the
+  // data cycle and the completion. A stopped clock means an idle engine,
+  // since init and busy keep it on, so a woken access is always taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_q <= 1'b0;
       ram_cycle_q <= 1'b0;
       data_cycle_q <= 1'b0;
+      show_q <= 1'b0;
     end else begin
-      wake_q <= window_go && !eng_en_q;
-      ram_cycle_q <= (window_go && eng_en_q) || wake_q;
-      data_cycle_q <= read_wait;
+      wake_q <= go_window && !eng_en_q;
+      ram_cycle_q <= (go_window && eng_en_q) || wake_q;
+      data_cycle_q <= read_ram_cycle;
+      show_q <= data_cycle_q;
     end
   end
 
   // RAM requests, all zero between accesses because the top ORs every user
-  wire ram_read = window_ok && !win_write_q && !win_secret_q;
-  wire ram_write = window_ok && win_write_q;
+  wire ram_read = ram_cycle_q && !win_write_q && !win_secret_q;
+  wire ram_write = ram_cycle_q && win_write_q;
 
   assign apb_ram_ren_a = ram_read;
   assign apb_ram_raddr_a = win_addr_q & {KEX_RAM_ADDR_W{ram_read}};
@@ -222,9 +252,19 @@ module al_kex_apb (
   assign apb_ram_waddr = win_addr_q & {KEX_RAM_ADDR_W{ram_write}};
   assign apb_ram_wdata = {HALVES{win_wdata_q & {KEX_HALF_W{ram_write}}}};
 
+  // Port A lands here in every cycle, with nothing in front, so the register
+  // can sit beside the macro. Only the data cycle of a window read is used.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_land_q <= {KEX_WORD_W{1'b0}};
+    end else begin
+      win_land_q <= ram_rdata_a;
+    end
+  end
+
   // Commands
   wire reg_write = apb_access && reg_write_q;
-  wire cmd_accept = apb_access && start_ok_q && engine_idle;
+  wire cmd_accept = apb_access && start_go_q;
   wire cmd_end = busy_q && seq_done;
 
   always @(posedge clk or negedge rst_n) begin
@@ -293,7 +333,7 @@ module al_kex_apb (
   // cycle needs it. Init is seen one cycle late, so the clock also runs in
   // the first cycle with INIT clear.
   wire busy_next = cmd_accept || (busy_q && !seq_done);
-  wire need_next = !seq_init_done || busy_next || (window_go && eng_en_q) || wake_q || read_wait;
+  wire need_next = !seq_init_done || busy_next || (go_window && eng_en_q) || wake_q || read_ram_cycle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,11 +379,11 @@ module al_kex_apb (
   end
 
   // Secret slots never reach prdata, whatever port A last read
-  wire show_window = data_cycle_q && !win_secret_q;
-  wire [KEX_HALF_W-1:0] window_half = win_half_q ? ram_rdata_a[KEX_HALF_W+:KEX_HALF_W] : ram_rdata_a[0+:KEX_HALF_W];
+  wire show_window = show_q && !win_secret_q;
+  wire [KEX_HALF_W-1:0] window_half = win_half_q ? win_land_q[KEX_HALF_W+:KEX_HALF_W] : win_land_q[0+:KEX_HALF_W];
 
   assign prdata = ({KEX_APB_DATA_W{reg_read_q}} & reg_value) | ({KEX_APB_DATA_W{show_window}} & window_half);
-  assign pready = apb_ready;
-  assign pslverr = apb_access && (refuse_q || (idle_needed_q && !engine_idle));
+  assign pready = pready_q;
+  assign pslverr = pslverr_q;
 
 endmodule

@@ -113,9 +113,7 @@ module al_ras_pages (
       ras_pt_r_req ? ras_pt_r_wdata : ras_pt_w_wdata;
 
   wire [PT_W-1:0] ras_pt_ram_rdata;
-  reg             ras_pt_rd_q;
-  reg             ras_pt_rd2_q;
-  reg  [PT_W-1:0] ras_pt_rdata_q;
+  reg  [PT_W-1:0] ras_pt_land_q;
 
   al_ras_ram #(
       .WORDS(PT_WORDS),
@@ -130,25 +128,16 @@ module al_ras_pages (
       .ram_rdata(ras_pt_ram_rdata)
   );
 
-  // The macro takes about 9 ns from clock to data at the slow corner, so the
-  // read data is registered before it fans out, three cycles after the read
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ras_pt_rd_q  <= 1'b0;
-      ras_pt_rd2_q <= 1'b0;
-    end else begin
-      ras_pt_rd_q  <= ras_pt_cs && !ras_pt_we;
-      ras_pt_rd2_q <= ras_pt_rd_q;
-    end
-  end
-
+  // The macro takes about 9 ns from clock to data at the slow corner, so its
+  // output loads a register in every cycle with nothing in front of it. The
+  // macro holds its output until the next read, so the register holds each
+  // read's data from the third cycle after the read until the next read's
+  // data arrives, and needs no enable.
   always @(posedge clk) begin
-    if (ras_pt_rd2_q) begin
-      ras_pt_rdata_q <= ras_pt_ram_rdata;
-    end
+    ras_pt_land_q <= ras_pt_ram_rdata;
   end
 
-  assign ras_pt_rdata = ras_pt_rdata_q;
+  assign ras_pt_rdata = ras_pt_land_q;
 
   // Free page list
   wire               ras_fl_push;
@@ -158,7 +147,11 @@ module al_ras_pages (
   /* verilator lint_off UNUSEDSIGNAL */
   wire               ras_fl_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Only its refill activity is used here
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [   PAGE_W:0] ras_fl_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               ras_fl_refill;
   reg  [COUNT_W-1:0] ras_fl_count_q;
 
   assign ras_fl_push_w_ready = !ras_fl_push_r;
@@ -167,21 +160,20 @@ module al_ras_pages (
       ras_fl_push_r ? ras_fl_push_r_page : ras_fl_push_w_page;
   assign ras_fl_pop_fire = ras_fl_pop && ras_fl_valid;
 
-  al_fifo_ram #(
-      .WIDTH    (PAGE_W),
-      .DEPTH    (NUM_PAGES),
-      .WRITE_REG(1)
+  al_ras_fifo #(
+      .WIDTH(PAGE_W),
+      .DEPTH(NUM_PAGES)
   ) u_free (
-      .wclk     (clk),
-      .rclk     (clk),
-      .rst_n    (rst_n),
-      .in_valid (ras_fl_push),
-      .in_ready (ras_fl_in_ready),
-      .in_data  (ras_fl_push_page),
-      .out_valid(ras_fl_valid),
-      .out_ready(ras_fl_pop),
-      .out_data (ras_fl_page),
-      .ram_level(ras_fl_level)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (ras_fl_push),
+      .in_ready    (ras_fl_in_ready),
+      .in_data     (ras_fl_push_page),
+      .out_valid   (ras_fl_valid),
+      .out_ready   (ras_fl_pop),
+      .out_data    (ras_fl_page),
+      .ram_level   (ras_fl_level),
+      .fifo_filling(ras_fl_refill)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -195,14 +187,8 @@ module al_ras_pages (
 
   assign ras_fl_count = ras_fl_count_q;
 
-  // The free list refills its two-entry prefetch from the RAM by itself after
-  // a push, so it stays busy until the prefetch is full or the RAM is empty
-  wire [COUNT_W-1:0] ras_fl_prefetched;
-  wire               ras_fl_refill;
-
-  assign ras_fl_prefetched = ras_fl_count_q - ras_fl_level;
-  assign ras_fl_refill = (ras_fl_level != {(PAGE_W + 1) {1'b0}}) &&
-      (ras_fl_prefetched < {{(COUNT_W - 2) {1'b0}}, 2'd2});
-  assign ras_pg_busy = ras_init_busy || ras_fl_refill;
+  // The free list refills its queue from the RAM by itself after a push, so
+  // it stays busy until the queue is full or the RAM is empty
+  assign ras_pg_busy  = ras_init_busy || ras_fl_refill;
 
 endmodule

@@ -200,6 +200,7 @@ module al_ras_setup (
   localparam [STATE_W-1:0] S_WAIT = 4'd9;
   localparam [STATE_W-1:0] S_HOLD = 4'd10;
   localparam [STATE_W-1:0] S_FETCH = 4'd11;
+  localparam [STATE_W-1:0] S_LAND = 4'd12;
 
   localparam [SLOT_W-1:0] NO_NEED = 6'd0;
   localparam [AL_LEN_W-1:0] ZERO_LEN = {AL_LEN_W{1'b0}};
@@ -251,6 +252,7 @@ module al_ras_setup (
   // Extent memory: the writer's write-back first, then the lookup read and the
   // empty row of a fresh context, then the walker's row reads
   reg  [EXT_ROW_W-1:0] ras_row_q;
+  reg  [EXT_ROW_W-1:0] ras_ext_land_q;
   wire [EXT_ROW_W-1:0] ras_ext_rdata;
   wire                 ras_ext_rd;
   wire                 ras_ext_fresh;
@@ -280,14 +282,21 @@ module al_ras_setup (
       .ram_rdata(ras_ext_rdata)
   );
 
-  assign ras_ext_count   = ras_ext_rdata[COUNT_LSB+:COUNT_W];
-  assign ras_ext_ingress = ras_ext_rdata[INGRESS_LSB+:AL_LEN_W];
+  // The row lands in a register with nothing in front, so that placement
+  // can keep it at the macro pins, and its users take it a cycle later. A read
+  // is used three cycles after it, in S_LOAD here and W_ROWD in the walker.
+  always @(posedge clk) begin
+    ras_ext_land_q <= ras_ext_rdata;
+  end
+
+  assign ras_ext_count   = ras_ext_land_q[COUNT_LSB+:COUNT_W];
+  assign ras_ext_ingress = ras_ext_land_q[INGRESS_LSB+:AL_LEN_W];
 
   // Row under check: empty for a fresh context, the writer's coming row when
   // the writer holds the same context, and the stored row otherwise
   always @(posedge clk) begin
     if (ras_state_q == S_LOAD) begin
-      ras_row_q <= ras_new_q ? {EXT_ROW_W{1'b0}} : ras_fwd_q ? ras_wrt_row : ras_ext_rdata;
+      ras_row_q <= ras_new_q ? {EXT_ROW_W{1'b0}} : ras_fwd_q ? ras_wrt_row : ras_ext_land_q;
     end
   end
 
@@ -518,6 +527,9 @@ module al_ras_setup (
           end
         end
         S_FETCH: begin
+          ras_state_q <= S_LAND;
+        end
+        S_LAND: begin
           ras_state_q <= S_LOAD;
         end
         S_LOAD: begin

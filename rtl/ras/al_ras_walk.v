@@ -109,6 +109,7 @@ module al_ras_walk (
   localparam [STATE_W-1:0] W_SLOTW = 4'd11;
   localparam [STATE_W-1:0] W_ROWW = 4'd12;
   localparam [STATE_W-1:0] W_SLOTP = 4'd13;
+  localparam [STATE_W-1:0] W_ROWL = 4'd14;
 
   localparam OP_START = 1'b0;
   localparam OP_END = 1'b1;
@@ -181,6 +182,9 @@ module al_ras_walk (
           end
         end
         W_ROWW: begin
+          ras_state_q <= W_ROWL;
+        end
+        W_ROWL: begin
           ras_state_q <= W_ROWD;
         end
         W_ROWD: begin

@@ -135,6 +135,7 @@ module al_ras_whole (
   wire                    ras_fifo_valid;
   wire                    ras_fifo_pop;
   wire [FIFO_LEVEL_W-1:0] ras_fifo_level;
+  wire                    ras_fifo_filling;
   wire [ENDQ_LEVEL_W-1:0] ras_endq_level;
   wire                    ras_endq_valid;
   wire                    ras_endq_pop;
@@ -144,21 +145,20 @@ module al_ras_whole (
   wire                    ras_endq_short;
   wire [    AL_LEN_W-1:0] ras_endq_ingress;
 
-  al_fifo_ram #(
-      .WIDTH    (AL_DATA_W),
-      .DEPTH    (FIFO_DEPTH),
-      .WRITE_REG(1)
+  al_ras_fifo #(
+      .WIDTH(AL_DATA_W),
+      .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-      .wclk     (clk),
-      .rclk     (clk),
-      .rst_n    (rst_n),
-      .in_valid (ras_fifo_push),
-      .in_ready (ras_fifo_in_ready),
-      .in_data  (ras_fifo_wdata),
-      .out_valid(ras_fifo_valid),
-      .out_ready(ras_fifo_pop),
-      .out_data (ras_whl_tdata),
-      .ram_level(ras_fifo_level)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (ras_fifo_push),
+      .in_ready    (ras_fifo_in_ready),
+      .in_data     (ras_fifo_wdata),
+      .out_valid   (ras_fifo_valid),
+      .out_ready   (ras_fifo_pop),
+      .out_data    (ras_whl_tdata),
+      .ram_level   (ras_fifo_level),
+      .fifo_filling(ras_fifo_filling)
   );
 
   al_fifo #(
@@ -200,6 +200,6 @@ module al_ras_whole (
 
   // Busy while a packet is partly in or anything is stored
   assign ras_whl_busy = (ras_wr_beat_q != {BEAT_W{1'b0}}) || (ras_fifo_level != {FIFO_LEVEL_W{1'b0}}) ||
-      ras_fifo_valid || (ras_endq_level != {ENDQ_LEVEL_W{1'b0}});
+      ras_fifo_filling || ras_fifo_valid || (ras_endq_level != {ENDQ_LEVEL_W{1'b0}});
 
 endmodule

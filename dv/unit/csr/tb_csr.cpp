@@ -557,6 +557,7 @@ class Env {
   int sad_delay_max = 12;
   uint32_t sad_status = kOk;
   int commands_seen = 0;
+  int sad_left() const { return sad_pending_; }
   std::vector<uint32_t> last_cmd_key;
   uint32_t last_cmd_op = 0, last_cmd_dir = 0, last_cmd_index = 0, last_cmd_spi = 0, last_cmd_mode = 0;
   uint64_t last_cmd_seq = 0;
@@ -1021,6 +1022,29 @@ bool test_commands(Env& env) {
   // A shadow write right after completion is accepted again
   env.write(kRegSpi, 0x5a5a5a5a);
   env.check_reg(kRegSpi, 0x5a5a5a5a, "SPI after completion");
+  return env.errors() == 0;
+}
+
+// CMD_BUSY is judged in the access phase of a guarded write: a command that
+// ends in the setup phase lets the write through, one that ends in the access
+// phase does not
+bool test_cmd_busy_edge(Env& env) {
+  env.reset();
+  env.sad_delay_min = 30;
+  env.sad_delay_max = 30;
+  for (int taken = 0; taken < 2; taken++) {
+    const uint32_t spi = 0x1000u + uint32_t(taken);
+    const uint32_t late = 0xa000u + uint32_t(taken);
+    env.write(kRegSpi, spi);
+    env.write(kRegCmd, 1u | (uint32_t(taken) << 16));
+    for (int i = 0; i < 100 && env.sad_left() < 0; i++) env.tick();
+    env.expect(env.sad_left() > 2, "command not sent");
+    while (env.sad_left() > 1 - taken) env.tick();
+    env.write(kRegSpi, late, taken == 0);
+    env.check_reg(kRegSpi, taken ? late : spi, "SPI after a write as the command ends");
+    env.check_reg(kRegStatus, 0x1, "STATUS after the command");
+    env.write(kRegIrqStatus, kIrqCmdDone);
+  }
   return env.errors() == 0;
 }
 
@@ -1665,7 +1689,8 @@ int main(int argc, char** argv) {
   };
   const Test tests[] = {
       {"reset_values", test_reset_values},   {"registers", test_registers},
-      {"commands", test_commands},           {"irq", test_irq},
+      {"commands", test_commands},           {"cmd_busy_edge", test_cmd_busy_edge},
+      {"irq", test_irq},
       {"stats_random", test_stats_random},   {"stats_latch", test_stats_latch},
       {"exc_random", test_exc_random},       {"exc_loss", test_exc_loss},
       {"reset_in_traffic", test_reset_in_traffic}, {"exc_back_to_back", test_exc_back_to_back},

@@ -58,6 +58,7 @@ struct Access {
   bool listed = false;
   bool needs_idle = false;
   bool in_window = false;
+  bool init_hold = false;
   int extra_waits = 0;
   bool refused = false;
   bool window = false;
@@ -405,7 +406,8 @@ class Env {
   }
 
   // What the spec says of the access: the address and the clock from its
-  // setup phase, INIT and BUSY from the first cycle of its access phase
+  // setup phase, INIT and BUSY from the first cycle of its access phase. A
+  // CTRL start or window access set up during INIT waits once for that verdict.
   void decode(bool clock_was_on) {
     const uint32_t word = cur_.addr & ~3u;
     const bool in_regs = word < 0x020;
@@ -417,7 +419,8 @@ class Env {
     cur_.in_window = word >= AL_KEX_WIN_BASE && word < kWinEnd;
     cur_.listed = (in_regs && !(ctrl && !code_known)) || cur_.in_window;
     cur_.needs_idle = cur_.in_window || ctrl;
-    cur_.ram_cycle = clock_was_on ? 0 : 1;
+    cur_.init_hold = cur_.listed && cur_.needs_idle && !init_done_;
+    cur_.ram_cycle = (clock_was_on ? 0 : 1) + (cur_.init_hold ? 1 : 0);
     cur_.phase = 0;
     cur_.waits = 0;
     cur_.extra_waits = 0;
@@ -429,7 +432,8 @@ class Env {
     cur_.refused = !cur_.listed || (cur_.needs_idle && !idle);
     cur_.window = cur_.in_window && !cur_.refused;
     cur_.start_ok = cur_.needs_idle && !cur_.in_window && !cur_.refused;
-    cur_.expected_waits = cur_.extra_waits + (cur_.window ? cur_.ram_cycle + (cur_.write ? 0 : 1) : 0);
+    cur_.expected_waits =
+        cur_.extra_waits + (cur_.window ? cur_.ram_cycle + (cur_.write ? 0 : 2) : (cur_.init_hold ? 1 : 0));
   }
 
   uint32_t register_value(uint32_t word) const {
@@ -637,13 +641,14 @@ void test_reset_release(Env& env) {
   env.idle_bus();
   env.expect_eq(env.read(AL_KEX_REG_HYST), 3, "HYST written in the first cycle after reset");
 
-  // Window and start in the first cycle after reset are refused
+  // Window and start in the first cycle after reset are refused, after the
+  // wait for the INIT verdict
   env.reset(3);
-  env.write_expect(AL_KEX_WIN_WORD(AL_KEX_SLOT_PX, 0), 0x1234, true, 0);
+  env.write_expect(AL_KEX_WIN_WORD(AL_KEX_SLOT_PX, 0), 0x1234, true, 1);
   env.reset(3);
-  env.read_expect(AL_KEX_WIN_WORD(AL_KEX_SLOT_PX, 0), true, 0);
+  env.read_expect(AL_KEX_WIN_WORD(AL_KEX_SLOT_PX, 0), true, 1);
   env.reset(3);
-  env.write_expect(AL_KEX_REG_CTRL, AL_KEX_CMD_CLEAR, true, 0);
+  env.write_expect(AL_KEX_REG_CTRL, AL_KEX_CMD_CLEAR, true, 1);
   env.expect_eq(env.read(AL_KEX_REG_CTRL), 0, "CTRL after a refused start");
 
   // A long hold with psel up
@@ -765,8 +770,9 @@ void test_refused_starts(Env& env) {
   // While initializing
   env.reset();
   for (uint32_t code = AL_KEX_CMD_X25519; code <= kLastCode; code++) {
-    env.write_expect(AL_KEX_REG_CTRL, code, true, 0);
+    env.write_expect(AL_KEX_REG_CTRL, code, true, 1);
   }
+  env.write_expect(AL_KEX_REG_CTRL, 0, true, 0);
   env.expect(!env.init_done(), "initialization too short for the test");
   env.wait_init();
   env.expect_eq(env.read(AL_KEX_REG_CMD_COUNT), 0, "CMD_COUNT after starts in init");
@@ -795,22 +801,37 @@ void test_window_refused(Env& env) {
   env.run(length);
   env.read_expect(px, true, 0);
   env.run(1);
-  Access r = env.read_expect(px, false, 1);
+  Access r = env.read_expect(px, false, 2);
   env.expect_eq(r.rdata, 0, "PX after CLEAR");
 
   // The same at the end of initialization
   env.reset();
   while (env.init_left() > 2) env.tick();
-  env.write_expect(px, 0x11, true, 0);
+  env.write_expect(px, 0x11, true, 1);
   env.write_expect(px, 0x22, false, 0);
   env.expect_eq(env.read(px), 0x22, "PX written in the cycle INIT falls");
+
+  // Setup phase in the last INIT cycle, taken in the first idle one
+  env.reset();
+  while (env.init_left() > 1) env.tick();
+  env.write_expect(px, 0x33, false, 1);
+  env.expect_eq(env.read(px), 0x33, "PX written from the last INIT cycle");
+  env.reset();
+  while (env.init_left() > 1) env.tick();
+  env.read_expect(px, false, 3);
+  env.reset();
+  while (env.init_left() > 1) env.tick();
+  env.plan_len = 4;
+  env.plan_err = AL_KEX_ERR_NONE;
+  env.write_expect(AL_KEX_REG_CTRL, AL_KEX_CMD_CLEAR, false, 1);
+  env.wait_command();
 
   // While initializing
   env.reset();
   for (int i = 0; i < 6; i++) {
     const uint32_t addr = random_window_addr(env, false);
-    env.write_expect(addr, env.rng(), true, 0);
-    env.read_expect(addr, true, 0);
+    env.write_expect(addr, env.rng(), true, 1);
+    env.read_expect(addr, true, 1);
   }
   env.wait_init();
   for (int i = 0; i < kRamWords; i++) env.expect(env.mem(i) == 0, "RAM written by a refused access");
@@ -897,9 +918,9 @@ void test_window_gated(Env& env) {
   env.run(500);
   for (int i = 0; i < 8; i++) {
     env.run(gaps[i]);
-    Access r = env.read_expect(px + 4 * uint32_t(i), false, 2);
+    Access r = env.read_expect(px + 4 * uint32_t(i), false, 3);
     env.expect_eq(r.rdata, 0x22220000u + uint32_t(i), "PX read with the clock stopped");
-    r = env.read_expect(key + 4 * uint32_t(i), false, 2);
+    r = env.read_expect(key + 4 * uint32_t(i), false, 3);
     env.expect_eq(r.rdata, 0, "KEY read with the clock stopped");
   }
   for (int i = 0; i < kSlotWords; i++) {
@@ -914,7 +935,7 @@ void test_window_gated(Env& env) {
   env.run(1000);
   for (uint32_t word = 0; word < AL_KEX_WIN_WORDS; word++) {
     const uint32_t addr = AL_KEX_WIN_WORD(AL_KEX_SLOT_RES0, word);
-    Access r = env.read_expect(addr, false, 2);
+    Access r = env.read_expect(addr, false, 3);
     env.expect(r.rdata != 0, "RES0 word read as zero");
   }
 
@@ -924,21 +945,21 @@ void test_window_gated(Env& env) {
   env.write_expect(px, 1, false, 1);
   for (int i = 1; i < 8; i++) env.write_expect(px + 4 * uint32_t(i), uint32_t(i), false, 0);
   env.run(7);
-  env.read_expect(px, false, 1);
-  env.run(9);
   env.read_expect(px, false, 2);
-  env.read_expect(px + 4, false, 1);
-  env.run(7);
+  env.run(8);
+  env.read_expect(px, false, 3);
+  env.read_expect(px + 4, false, 2);
+  env.run(6);
   env.write_expect(px + 8, 5, false, 0);
 
-  // Refused accesses have no wait state and do not wake the clock
+  // Refused accesses do not wake the clock, and wait only for the INIT verdict
   env.wait_clock_off();
   env.start(AL_KEX_CMD_CLEAR, 200, AL_KEX_ERR_NONE);
   env.read_expect(px, true, 0);
   env.wait_command();
   env.write(AL_KEX_REG_HYST, 0);
   env.reset();
-  env.read_expect(px, true, 0);
+  env.read_expect(px, true, 1);
   env.wait_init();
   env.wait_clock_off();
   env.read_expect(AL_KEX_REG_ID, false, 0);
@@ -970,9 +991,10 @@ void test_hysteresis(Env& env) {
     std::snprintf(what, sizeof what, "clock cycles after a window write, HYST %u", hold);
     env.expect_eq(uint32_t(count_hold(env)), hold, what);
 
+    // The completion cycle of a read is the first of its HYST cycles
     env.read(px);
     std::snprintf(what, sizeof what, "clock cycles after a window read, HYST %u", hold);
-    env.expect_eq(uint32_t(count_hold(env)), hold, what);
+    env.expect_eq(uint32_t(count_hold(env)), hold == 0 ? 0 : hold - 1, what);
 
     env.start(AL_KEX_CMD_CLEAR, 12, AL_KEX_ERR_NONE);
     while (env.regs().busy) env.tick();
@@ -1027,7 +1049,7 @@ void test_reset_mid_command(Env& env) {
   env.expect_eq(env.read(AL_KEX_REG_CYCLES), 0, "CYCLES after reset");
   env.expect_eq(env.read(AL_KEX_REG_HYST), AL_KEX_HYST_RESET, "HYST after reset");
   env.expect_eq(env.read(AL_KEX_REG_IRQ_ENABLE), 0, "IRQ_ENABLE after reset");
-  env.read_expect(AL_KEX_WIN_WORD(AL_KEX_SLOT_HASH, 0), true, 0);
+  env.read_expect(AL_KEX_WIN_WORD(AL_KEX_SLOT_HASH, 0), true, 1);
   env.wait_init();
   env.run(600);
   env.expect_eq(env.read(AL_KEX_REG_CMD_COUNT), 0, "CMD_COUNT after an abandoned command");
