@@ -493,7 +493,11 @@ its verdict is known. A dropped packet is read out of the FIFO at one beat
 per cycle without being sent. ``s_axis_tready`` falls only when the FIFO is
 full (so a stall at ``m_axis`` reaches ``s_axis`` only through a full
 FIFO), when 64 packets are waiting, and while the datapath clock wakes.
-Table changes never stall ``s_axis``.
+Table changes never stall ``s_axis``. A packet stops waiting when its first
+beat enters the output stage, which holds the beat on ``m_axis`` and the
+one behind it, so up to 65 packets that have not started on ``m_axis`` can
+be inside the block. A dropped packet behind the last beat of a held packet
+is read out and counted while ``m_axis`` is stalled.
 
 The targets, each measured by ``make test``, are:
 

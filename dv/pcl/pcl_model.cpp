@@ -679,8 +679,8 @@ void Model::count(const std::vector<Verdict>& possible, bool forwarded, uint64_t
   if (forwarded) {
     count_low[kPermitPkts]++;
     count_high[kPermitPkts]++;
-    count_low[kPermitBytes] += bytes;
-    count_high[kPermitBytes] += bytes;
+    count_low[kPermitBytes] += std::min(bytes, kMaxPacketBytes);
+    count_high[kPermitBytes] += std::min(bytes, kMaxPacketBytes);
   }
   auto counters_of = [](const Verdict& v) {
     uint32_t set = 0;

@@ -19,6 +19,7 @@ constexpr int kLevels = 7;
 constexpr int kNodes = 256;
 constexpr int kRules = 1024;
 constexpr int kCounters = 10;
+constexpr uint64_t kMaxPacketBytes = 16383;  // PERMIT_BYTES adds at most this per packet
 
 // Command codes
 constexpr uint8_t kXInsert = 1;

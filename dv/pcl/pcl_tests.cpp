@@ -380,6 +380,63 @@ void test_clear_traffic(Env& env) {
   env.check_counters();
 }
 
+// CLEAR tokens meeting the keys of back-to-back 20-byte packets
+
+void test_clear_keys(Env& env) {
+  env.bring_up();
+  write_rules(env);
+  env.set_default(rule_word(true, 90));
+  env.write(reg::kHyst, 255);
+  std::vector<Key> flows;
+  for (int i = 0; i < 12; i++) {
+    static const uint8_t protos[] = {1, 47, 50, 6};
+    Key k = random_flow(env);
+    k.proto = protos[i % 4];
+    k.frag = k.proto == 6;
+    flows.push_back(env.normal(k));
+  }
+  auto install = [&](bool destination) {
+    for (const auto& k : flows) env.insert_flow(k, any_rule(env));
+    for (int i = 0; i < 6; i++) {
+      const Key& k = flows[size_t(i)];
+      env.add_prefix(destination ? k.dst : k.src, env.rng.range(4, 28), any_rule(env));
+    }
+  };
+
+  // Every packet carries its key in 20 bytes, so a key is issued every third cycle
+  line_rate(env);
+  keep_sending(env, [&] {
+    Key k = flows[size_t(env.rng.range(0, int(flows.size()) - 1))];
+    if (env.rng.chance(0.5)) {
+      k.src ^= uint32_t(env.rng.range(1, 255));
+      k.dst ^= uint32_t(env.rng.range(1, 255));
+    }
+    return env.packet(k, 20, uint8_t(env.rng.range(0, 3)), env.rng.chance(0.8));
+  });
+  bool addr_sel = false;
+  install(addr_sel);
+  env.run(100);
+  env.start_stats();
+
+  // The CMD write is set up at each beat phase of two packets, with and
+  // without a change of ADDR_SEL, so that the ADDR_SEL token meets a key in
+  // some of them whatever the token cadence is
+  for (int i = 0; i < 12; i++) {
+    const uint64_t phase = uint64_t(i % 6);
+    const bool change = (i % 2 == 1) != (i >= 6);
+    if (change) addr_sel = !addr_sel;
+    while (env.stats.in_beats % 6 != phase) env.tick();
+    env.clear(addr_sel);
+    if (bool(env.read(reg::kStatus) & reg::kStatusAddrSel) != addr_sel)
+      env.error("STATUS.ADDR_SEL is not %d after CLEAR %d", addr_sel, i);
+    install(addr_sel);
+    env.run(uint64_t(env.rng.range(50, 200)));
+  }
+  if (env.stats.in_stalls) env.error("s_axis_tready fell for %llu cycles during CLEAR", static_cast<unsigned long long>(env.stats.in_stalls));
+  env.drain();
+  env.check_counters();
+}
+
 // Runts mixed with good packets while commands wait for issue slots
 
 void test_runts_command(Env& env) {
@@ -461,6 +518,99 @@ void test_stall_runts(Env& env) {
     env.run(400);
     env.drain();
   }
+  env.check_counters();
+}
+
+// Runts behind a permitted packet held at m_axis
+
+TxPacket runt(Env& env) {
+  std::vector<uint8_t> b(size_t(env.rng.range(1, 8)));
+  for (auto& x : b) x = uint8_t(env.rng.next());
+  b[0] = env.rng.chance(0.8) ? 0x45 : uint8_t(env.rng.next());
+  return env.raw_packet(b, uint8_t(env.rng.range(0, 3)), env.rng.chance(0.5));
+}
+
+void test_desc_full(Env& env) {
+  env.bring_up();
+  env.set_default(rule_word(true, 42));
+  env.write(reg::kHyst, 255);
+  line_rate(env);
+  const int offered = 100;
+  const uint64_t malformed_before = env.model.count_low[kDropMalformed];
+  uint64_t runts = 0;
+
+  // Round 0 holds m_axis from the start, so the head packet's first beat
+  // waits at m_axis. The later rounds send a packet and hold its last beat,
+  // which keeps the next permitted packet whole in the FIFO. Runts behind a
+  // held last beat can be dropped at once, so none are sent there.
+  for (int round = 0; round < 3; round++) {
+    env.run(50);
+    env.start_stats();
+    auto permitted = [&](int length) {
+      Key k = env.random_key();
+      k.proto = 47;
+      return env.packet(env.normal(k), length);
+    };
+    uint64_t lead_beats = 0;
+    if (round == 0) {
+      env.stall_until = ~0ull;
+    } else {
+      const int lead_len = round == 1 ? env.rng.range(100, 400) : 20;
+      lead_beats = uint64_t(lead_len + 7) / 8;
+      env.send(permitted(lead_len));
+    }
+    env.send(permitted(round == 2 ? env.rng.range(20, 64) : 20));
+    for (int i = 0; i < offered; i++) {
+      env.send(runt(env));
+      runts++;
+    }
+    if (round > 0) {
+      env.wait_until([&] { return env.stats.out_beats + 1 >= lead_beats; }, 400, "the lead packet leaving");
+      env.stall_until = ~0ull;
+    }
+
+    // Watch s_axis_tready until it falls, then a while longer
+    bool fell = false;
+    uint64_t fall_cycle = 0, most_waiting = 0, most_beats = 0;
+    const uint64_t out_at_hold = env.stats.out_beats;
+    const uint64_t end = env.cycle + 1500;
+    while (env.cycle < end && (!fell || env.cycle < fall_cycle + 300)) {
+      env.tick();
+      const uint64_t inside = env.in_flight();
+      const uint64_t open = env.stats.out_beats || env.m_valid() ? 1 : 0;
+      const uint64_t waiting = inside - open;
+      const uint64_t beats = env.stats.in_beats - env.stats.out_beats;
+      most_waiting = std::max(most_waiting, waiting);
+      most_beats = std::max(most_beats, beats);
+      if (!fell && env.stats.in_stalls) {
+        fell = true;
+        fall_cycle = env.cycle;
+        env.note("round %d: s_axis_tready fell with %llu packets inside, %llu waiting, %llu beats inside", round,
+                 static_cast<unsigned long long>(inside), static_cast<unsigned long long>(waiting),
+                 static_cast<unsigned long long>(beats));
+        if (inside < 64 && beats < 64)
+          env.error("s_axis_tready fell with %llu packets and %llu beats inside, below both limits",
+                    static_cast<unsigned long long>(inside), static_cast<unsigned long long>(beats));
+      }
+    }
+    if (!fell) env.error("round %d: s_axis_tready never fell with m_axis held and %d runts offered", round, offered);
+
+    // Behind a held last beat the output stage may already have taken the
+    // next packet, which then no longer counts as waiting, so we allow one more
+    const uint64_t waiting_limit = round == 0 ? 64 : 65;
+    if (most_waiting > waiting_limit)
+      env.error("round %d: %llu packets waited at once", round, static_cast<unsigned long long>(most_waiting));
+    if (env.stats.out_beats != out_at_hold) env.error("m_axis sent a beat with tready low");
+    env.note("round %d: at most %llu packets waiting and %llu beats inside", round,
+             static_cast<unsigned long long>(most_waiting), static_cast<unsigned long long>(most_beats));
+
+    // Release m_axis; the scoreboard checks order and that nothing was lost
+    env.stall_until = 0;
+    env.drain();
+  }
+  const uint64_t counted = env.model.count_low[kDropMalformed] - malformed_before;
+  if (counted != runts) env.error("%llu runts sent, %llu counted as malformed", static_cast<unsigned long long>(runts),
+                                  static_cast<unsigned long long>(counted));
   env.check_counters();
 }
 
@@ -649,6 +799,38 @@ void test_rate_20(Env& env) { measure_rate(env, 20, false); }
 void test_rate_64(Env& env) { measure_rate(env, 64, false); }
 void test_rate_1500(Env& env) { measure_rate(env, 1500, false); }
 void test_rate_mix(Env& env) { measure_rate(env, 64, true); }
+
+// Packets at and past the length limit
+
+uint64_t read_counter(Env& env, int n) {
+  const uint32_t low = env.read(uint16_t(reg::kCounters + 8 * n));
+  return uint64_t(env.read(uint16_t(reg::kCounters + 8 * n + 4))) << 32 | low;
+}
+
+void test_long_packet(Env& env) {
+  env.bring_up();
+  env.set_default(rule_word(true, 11));
+  env.write(reg::kHyst, 255);
+  for (int length : {16392, 16383}) {
+    if (length == 16383) random_flow_control(env);
+    else line_rate(env);
+    const uint64_t bytes_before = read_counter(env, kPermitBytes);
+    const uint64_t packets_before = read_counter(env, kPermitPkts);
+    TxPacket p = env.packet(random_flow(env), length, uint8_t(env.rng.range(0, 3)), true);
+    const uint64_t serial = p.serial;
+    env.keep_serials.push_back(serial);
+    env.send(p);
+    env.drain();
+    if (!env.kept.count(serial) || !env.kept[serial].forwarded) env.error("the %d-byte packet did not leave", length);
+    const uint64_t bytes = read_counter(env, kPermitBytes) - bytes_before;
+    const uint64_t packets = read_counter(env, kPermitPkts) - packets_before;
+    if (bytes != kMaxPacketBytes || packets != 1)
+      env.error("a %d-byte packet added %llu to PERMIT_BYTES and %llu to PERMIT_PKTS, expected %llu and 1", length,
+                static_cast<unsigned long long>(bytes), static_cast<unsigned long long>(packets),
+                static_cast<unsigned long long>(kMaxPacketBytes));
+  }
+  env.check_counters();
+}
 
 // Reset in mid-traffic, and an access in the first cycle after it
 
@@ -1060,8 +1242,10 @@ const TestTable& test_table() {
       {"prefix_line_rate", test_prefix_line_rate},
       {"default_after_prefix", test_default_after_prefix},
       {"clear_traffic", test_clear_traffic},
+      {"clear_keys", test_clear_keys},
       {"runts_command", test_runts_command},
       {"stall_runts", test_stall_runts},
+      {"desc_full", test_desc_full},
       {"fragments", test_fragments},
       {"flows_1024", test_flows_1024},
       {"prefixes_256", test_prefixes_256},
@@ -1069,6 +1253,7 @@ const TestTable& test_table() {
       {"rate_64", test_rate_64},
       {"rate_1500", test_rate_1500},
       {"rate_mix", test_rate_mix},
+      {"long_packet", test_long_packet},
       {"reset_traffic", test_reset_traffic},
       {"init_commands", test_init_commands},
       {"pslverr", test_pslverr},
