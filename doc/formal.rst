@@ -20,23 +20,26 @@ folders, logs and counterexample traces are in ``build/formal/<proof>``.
 Results
 -------
 
-============================ ================================ ============ ======== ==========
-Proof                        RTL under proof                  Size         Result   Run time
-============================ ================================ ============ ======== ==========
-``gcm_ksq``                  ``al_gcm_ksq``                   4 slots      proved   61 s
-``fifo_ram`` (direct)        ``al_fifo_ram``, ``al_ram_2p``   4 entries    proved   2 s
-``fifo_ram`` (staged)        ``al_fifo_ram``, ``al_ram_2p``   4 entries    proved   2 s
-``ras_pages``                ``al_ras_pages``, ``al_ras_ram`` 512 pages    proved   1 s
-``sad_replay`` (commit)      ``al_sad_replay``                2 SAs        proved   411 s
-``sad_replay`` (window)      ``al_sad_replay``                2 SAs        proved   99 s
-``kex_seq`` (small)          ``al_kex_seq``, ``al_kex_prog``  SCALAR_W 4   proved   9 s
-``kex_seq`` (full)           ``al_kex_seq``, ``al_kex_prog``  SCALAR_W 256 proved   10 s
-============================ ================================ ============ ======== ==========
+======================= =========================================== ============ ====== ========
+Proof                   RTL under proof                             Size         Result Run time
+======================= =========================================== ============ ====== ========
+``gcm_ksq``             ``al_gcm_ksq``                              4 slots      proved 61 s
+``fifo_ram`` (direct)   ``al_fifo_ram``, ``al_ram_2p``              4 entries    proved 2 s
+``fifo_ram`` (staged)   ``al_fifo_ram``, ``al_ram_2p``              4 entries    proved 2 s
+``ras_fifo``            ``al_ras_fifo``, ``al_fifo``, ``al_ram_2p`` 4 entries    proved 6 s
+``ras_pages``           ``al_ras_pages``, ``al_ras_ram``            512 pages    proved 1 s
+``sad_replay`` (commit) ``al_sad_replay``                           2 SAs        proved 411 s
+``sad_replay`` (window) ``al_sad_replay``                           2 SAs        proved 99 s
+``kex_seq`` (small)     ``al_kex_seq``, ``al_kex_prog``             SCALAR_W 4   proved 9 s
+``kex_seq`` (full)      ``al_kex_seq``, ``al_kex_prog``             SCALAR_W 256 proved 10 s
+======================= =========================================== ============ ====== ========
 
-All eight are proved by induction, with k = 4 for the first three and k = 3
-for the others. The run times are from ``make formal`` runs on a shared,
-busy machine with up to four proofs side by side, each row from the last
-run after its RTL last changed.
+All nine are proved by induction, with k = 4 for ``gcm_ksq`` and both
+``fifo_ram`` tasks, k = 8 for ``ras_fifo`` and k = 3 for the others. The run
+times are from ``make formal`` runs on a shared, busy machine with up to four
+proofs side by side, each row from the last run after its RTL last changed.
+The ``ras_fifo`` and ``ras_pages`` rows were run alone with ``sby`` after the
+free list moved to ``al_ras_fifo``.
 
 To see that the proofs can fail, we applied one-line faults to copies of the
 RTL and ran the matching proof on each copy. Every fault below made its proof
@@ -47,6 +50,7 @@ Module             Fault                                                   Faili
 ================== ======================================================= ====================
 ``al_gcm_ksq``     a retired slot keeps its filled flag                    ``a_filled``
 ``al_fifo_ram``    the prefetch issues a third read                        ``a_buffers``
+``al_ras_fifo``    the words in flight leave out the landing register      ``a_settled``
 ``al_ras_pages``   the walker's push is always ready                       ``a_push_w``
 ``al_ras_pages``   the initialization walk pushes 511 pages                ``a_init_list``
 ``al_sad_replay``  a commit also clears the old top's bit                  ``a_row0_update``
@@ -57,6 +61,11 @@ Module             Fault                                                   Faili
 ``al_kex_seq``     a failed check clears the RAM at once, not at EXIT      ``h_state``
 ``al_kex_seq``     the clear keeps the result slots while the flag is set  ``a_same_write``
 ================== ======================================================= ====================
+
+The two al_ras_pages faults fail the induction step, so the proof ends
+undecided and ``make formal`` fails. The base case at k = 3 does not get past
+the 4,096-cycle initialization walk. We ran both again after the free list
+moved to ``al_ras_fifo``, with the same failing assertions.
 
 The three replay faults leave the proof undecided rather than failed,
 because a commit takes four cycles and none completes within the base case
@@ -146,29 +155,83 @@ not need to walk through the 4,096 cycles of the initialization walk, but
 the 512-entry free list is too large to reason about entry by entry. We
 therefore split the proof in two.
 
-``formal/al_fv_fifo_ram.sv`` proves ``al_fifo_ram`` with 4 entries against
-a reference queue. The head is always the oldest entry, nothing pushed while
-``in_ready`` is asserted is lost, a FIFO holding fewer entries than its
-depth is ready, and the RAM level never exceeds the number of entries.
-The staged task proves the same with ``WRITE_REG`` set, the form that
-al_ras uses, where the word in the write stage is not yet in the RAM.
-Its two rows and the ``ras_pages`` row were run alone with ``sby`` after
-that change, and took 1 to 2 seconds each.
+The free list is an ``al_ras_fifo``, the two-port RAM FIFO that al_ras also
+uses for whole packets. ``formal/al_fv_ras_fifo.sv`` proves it with 4
+entries of 3 bits against a reference queue. The head is always the oldest
+entry, nothing pushed while ``in_ready`` is asserted is lost, a FIFO holding
+fewer entries than its depth is ready, and ``ram_level`` never exceeds the
+number of entries. The FIFO holds at most its depth plus the four words of
+its output queue.
+
+Every word in the FIFO sits in one of five places, and the helper
+invariants tie each place to its entries of the reference queue, oldest
+first:
+
+==================== ========================== ================================
+Place                Registers                  Words held
+==================== ========================== ================================
+Output queue         ``u_queue.mem_q``          ``queue_level``
+Landing register     ``land_q``                 1 while ``land_valid_q`` is set
+Macro output         ``u_ram.rdata_q``          1 while ``read_q`` is set
+Read at the macro    row ``raddr_q``            1 while ``ren_q`` is set
+RAM                  rows from ``rd_ptr_q``     ``ram_level``
+==================== ========================== ================================
+
+The newest RAM word is still in ``wdata_q`` while ``wen_q`` is set. The
+remaining helpers bound the output queue plus the words in flight to four,
+keep ``ram_level`` at or below the depth, and show that a read at the macro
+leaves at most three words in the RAM and a write at the macro at least one.
+These two keep the row at the read port apart from the unread rows and from
+the row being written. With these helpers the proof holds at k = 2.
+``ras_fifo.sby`` runs k = 8, so the base case also covers the first eight
+cycles after reset, in which the output queue fills for the first time.
+
+The proof also checks that no read meets a write of the same row
+(``a_collision``), because the macro returns undefined data for it, and that
+a word in the landing register always finds room in the output queue
+(``a_land``). ``fifo_filling`` feeds ``ras_pg_busy`` and ``ras_whl_busy`` and
+through them the clock gate of al_ras. While it is low the FIFO is empty or
+shows its head (``a_settled``), and after a cycle with it low and no push or
+pop it stays low and ``out_valid`` and ``out_data`` hold (``a_quiet``). A
+clock stopped while ``fifo_filling`` is low therefore never hides a stored
+word. Note that a write can still be waiting in ``wdata_q`` in such a cycle.
+It reaches the RAM at the first edge after the clock resumes, one edge ahead
+of any read of that row.
 
 The page allocator proof then replaces the free list by
-``formal/model/al_fifo_ram.v``, which only counts entries and leaves ready,
-valid and data to the solver within those guarantees. The users of the
-allocator take pages after the initialization walk and return only pages
-they hold, and the walker waits for ``ras_fl_push_w_ready``. We follow one
-freely chosen page through the list and the users. The proof checks that a
-page is never handed out while it is held, that after the walk the free
-count plus the pages held equals 512, that ``ras_fl_count`` equals the
-entries in the list, that no push meets a full list and that every page
-returned by the release reader or the walker reaches the list.
+``formal/model/al_ras_fifo.v``, which only counts entries and leaves ready,
+valid, data, ``ram_level`` and ``fifo_filling`` to the solver. It assumes
+three things of them, all given by the FIFO proof:
+
+* ``ras_fl_valid`` is asserted only while the list holds an entry (``a_head``).
+* ``ras_fl_page`` is the watched page exactly when the watched page is the
+  oldest entry (``a_head``, because the allocator lists a page at most once).
+* A list holding fewer than 512 entries is ready (``a_ready``).
+
+``fifo_filling`` reaches only ``ras_pg_busy``, which this proof does not
+check, so nothing is assumed about it. The users of the allocator take pages
+after the initialization walk and return only pages they hold, and the walker
+waits for ``ras_fl_push_w_ready``. We follow one freely chosen page through
+the list and the users. The proof checks that a page is never handed out
+while it is held, that after the walk the free count plus the pages held
+equals 512, that ``ras_fl_count`` equals the entries in the list, that no
+push meets a full list and that every page returned by the release reader or
+the walker reaches the list.
 
 The proof leaves out the page table contents and the rest of al_ras. That
 al_ras returns only pages it owns, once, is checked in simulation by the
-page owner tracking in ``al_ras_chk``.
+page owner tracking in ``al_ras_chk``. The FIFO is proved at 4 entries only.
+Its logic depends on the depth through the pointer width and the
+``in_ready`` compare alone.
+
+RAM-backed FIFO
+---------------
+
+``formal/al_fv_fifo_ram.sv`` proves ``al_fifo_ram`` with 4 entries against
+a reference queue, with the same four properties as ``ras_fifo``. The
+staged task proves the same with ``WRITE_REG`` set, the form that al_pcl
+uses, where the word in the write stage is not yet in the RAM. Run alone
+with ``sby``, each task takes 1 to 2 seconds.
 
 Constant-time sequencing of al_kex
 ----------------------------------
@@ -260,6 +323,8 @@ from the RAM writes, and records each accepted number under its SA and
 install count, so ``a_commit_once`` compares against every earlier
 acceptance rather than one watched number. The page allocator properties are
 already in ``al_ras_chk`` (``a_pages_total`` and the page owner checks).
+The two FIFO proofs, ``fifo_ram`` and ``ras_fifo``, have no counterpart in
+the checkers.
 
 The constant-time property runs in every al_kex top-level test as
 ``a_ct_trace`` in ``dv/checkers/al_kex_ct_chk.sv``, bound to al_kex. We

@@ -47,7 +47,7 @@ module al_ras_fifo #(
   wire               ram_has;
   wire               issue;
 
-  // Read by the bound checker only
+  // Never low when a word lands, as the ras_fifo proof shows (a_land)
   /* verilator lint_off UNUSEDSIGNAL */
   wire               queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,22 +1,16 @@
-// Counting stand-in for the RAM-backed FIFO in the page allocator proof
+// Counting stand-in for the al_ras FIFO in the page allocator proof
 //
-// It keeps only the number of entries. Its ready, valid, level and data
-// outputs are left undriven on purpose, so the solver picks them in every
-// cycle and the proof constrains them to what the FIFO proof guarantees. The
-// read clock and the data input are unused for the same reason.
+// It keeps only the number of entries. Ready, valid, data, level and
+// fifo_filling are left undriven on purpose, so the solver picks them in
+// every cycle and the proof constrains them to what the FIFO proof guarantees.
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
-module al_fifo_ram #(
+module al_ras_fifo #(
     parameter WIDTH = 64,
     parameter DEPTH = 256,
-    parameter PTR_W = $clog2(DEPTH),
-    // Only the data path of the real FIFO depends on it
-    /* verilator lint_off UNUSEDPARAM */
-    parameter WRITE_REG = 0
-    /* verilator lint_on UNUSEDPARAM */
+    parameter PTR_W = $clog2(DEPTH)
 ) (
-    input  wire             wclk,
-    input  wire             rclk,
+    input  wire             clk,
     input  wire             rst_n,
     input  wire             in_valid,
     output wire             in_ready,
@@ -24,7 +18,8 @@ module al_fifo_ram #(
     output wire             out_valid,
     input  wire             out_ready,
     output wire [WIDTH-1:0] out_data,
-    output wire [  PTR_W:0] ram_level
+    output wire [  PTR_W:0] ram_level,
+    output wire             fifo_filling
 );
 
   reg [PTR_W+1:0] entries_q;
@@ -32,7 +27,7 @@ module al_fifo_ram #(
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
 
-  always @(posedge wclk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entries_q <= {(PTR_W + 2) {1'b0}};
     end else begin
