@@ -1033,6 +1033,14 @@ void test_registers(Env& env) {
   env.read(reg::kStatus);
   env.read(reg::kDefaultRule);
 
+  // DEFAULT_RULE follows CONFIG alone, whatever DATA holds for other commands
+  env.execute(env.simple(kConfig, 0, rule_word(false, 2)));
+  env.read(reg::kDefaultRule);
+  env.execute(env.simple(kRWrite, 9, rule_word(true, 3)));
+  env.read(reg::kDefaultRule);
+  env.execute(env.simple(kRRead, 9));
+  env.read(reg::kDefaultRule);
+
   // Counter high words come from the snapshot of the last low read
   for (int n = 0; n < kCounters; n++) {
     env.read(uint16_t(reg::kCounters + 8 * n));
