@@ -5,13 +5,16 @@ Three properties of the engine are hard to reach in simulation: the crypto
 pool returns keystream in issue order, the replay window never accepts a
 sequence number twice, and the reassembly buffer never hands one page to two
 owners. In al_kex the property is constant time: the sequencer issues the
-same operations and RAM addresses whatever the operands. We prove each of
-them with SymbiYosys on the real RTL. Each proof is
+same operations and RAM addresses whatever the operands. In al_pcl it is
+order: a key issued after a table write or a configuration token sees it at
+every stage of the lookup, a key issued before does not, and verdicts leave
+in key order. We prove each of them with SymbiYosys on the real RTL. Each proof is
 a small top in ``formal/`` that instantiates the RTL modules, drives their
 inputs freely under a few assumptions that stand for the neighbouring units,
 and checks immediate assertions. Every proof runs in ``prove`` mode, which is
 k-induction with the ``smtbmc`` engine and the yices solver, so a pass holds
-for runs of any length and not only up to a depth.
+for runs of any length and not only up to a depth. That includes all six
+tasks of the al_pcl proof, so none of them is bounded.
 
 ``make formal`` runs the proofs side by side and prints one line each. It
 fails if any proof fails, stops with an error or ends undecided. The work
@@ -32,14 +35,25 @@ Proof                   RTL under proof                             Size        
 ``sad_replay`` (window) ``al_sad_replay``                           2 SAs        proved 99 s
 ``kex_seq`` (small)     ``al_kex_seq``, ``al_kex_prog``             SCALAR_W 4   proved 9 s
 ``kex_seq`` (full)      ``al_kex_seq``, ``al_kex_prog``             SCALAR_W 256 proved 10 s
+``pcl_order`` (issue)   ``al_pcl_issue``                            no table     proved 2 s
+``pcl_order`` (exact)   ``al_pcl_exact``, ``al_pcl_hash``           4 rows       proved 2 s
+``pcl_order`` (trie)    ``al_pcl_trie``, ``al_pcl_trie_level``      4 nodes      proved 9 s
+``pcl_order`` (rule)    ``al_pcl_rule``                             4 rules      proved 22 s
+``pcl_order`` (verdict) ``al_pcl_rule``                             4 rules      proved 20 s
+``pcl_order`` (config)  ``al_pcl_issue``, ``al_pcl_rule``           4 rules      proved 20 s
 ======================= =========================================== ============ ====== ========
 
-All nine are proved by induction, with k = 4 for ``gcm_ksq`` and both
+The first nine are proved by induction, with k = 4 for ``gcm_ksq`` and both
 ``fifo_ram`` tasks, k = 8 for ``ras_fifo`` and k = 3 for the others. The run
 times are from ``make formal`` runs on a shared, busy machine with up to four
 proofs side by side, each row from the last run after its RTL last changed.
 The ``ras_fifo`` and ``ras_pages`` rows were run alone with ``sby`` after the
 free list moved to ``al_ras_fifo``.
+
+The six ``pcl_order`` tasks are proved by induction with k = 3 for issue,
+rule and verdict, k = 6 for exact and config and k = 22 for trie. Their run
+times are from one run of ``run_proofs.sh`` with only these six, two side
+by side, which took 47 s.
 
 To see that the proofs can fail, we applied one-line faults to copies of the
 RTL and ran the matching proof on each copy. Every fault below made its proof
@@ -60,6 +74,13 @@ Module             Fault                                                   Faili
 ``al_kex_seq``     the first source slot follows the swap mask             ``a_same_slots``
 ``al_kex_seq``     a failed check clears the RAM at once, not at EXIT      ``h_state``
 ``al_kex_seq``     the clear keeps the result slots while the flag is set  ``a_same_write``
+``al_pcl_issue``   a key takes ADDR_SEL from a token waiting beside it     ``a_config_addr``
+``al_pcl_issue``   an ADDR_SEL token leaves the setting unchanged          ``a_config_addr``
+``al_pcl_exact``   an XWRITE writes its memory one cycle late              ``a_exact_write``
+``al_pcl_trie``    a TWRITE writes its level one cycle after a key reads   ``a_trie_write``
+``al_pcl_rule``    every slot at the rule choice overwrites the default    ``h_ring_default``
+``al_pcl_rule``    DEFAULT is chosen from the ring entry of cycle 21       ``h_ring_default``
+``al_pcl_rule``    DEFAULT replaces the default rule one cycle late        ``h_ring_default``
 ================== ======================================================= ====================
 
 The two al_ras_pages faults fail the induction step, so the proof ends
@@ -71,6 +92,17 @@ The three replay faults leave the proof undecided rather than failed,
 because a commit takes four cycles and none completes within the base case
 at k = 3. A bounded run of the same task to depth 8 gives a trace from reset
 for each of them.
+
+The three al_pcl_rule faults fail the induction step of the rule, verdict
+and config tasks, so all three end undecided and ``make formal`` fails. The
+first verdict that can show such a fault leaves 30 cycles after reset, far
+beyond the base case at k = 3 or 6. A bounded run of the config task to
+depth 34 that keeps only ``a_config_default`` gives a trace from reset for
+each of them, failing at step 30, in 14 s. The ADDR_SEL faults fail the
+config task in its base case, and the issue task catches them as well
+(``a_iss_key`` in its induction step, ``a_iss_sel`` from reset). The trie
+and exact faults fail their tasks from reset. The faults that delay a write
+or the default rule take a few lines each, for the extra register.
 
 The four al_kex_seq faults fail the induction step, so the proof ends
 undecided, and ``make formal`` fails. A bounded run does not reach them at a
@@ -301,6 +333,57 @@ comes before its first scalar bit is read is a property of the program
 table, which ``a_ct_exit_in_checks`` checks in simulation and the proof
 does not.
 
+Lookup order of al_pcl
+----------------------
+
+``formal/al_fv_pcl_order.sv`` builds the lookup pipeline of al_pcl, from the
+issue register to the verdict, out of al_pcl_issue, al_pcl_exact,
+al_pcl_trie and al_pcl_rule with 4 exact rows, 4 trie nodes and 4 rules.
+Every memory is replaced by ``formal/al_fv_pcl_ram.sv``, which stores
+nothing and returns any value on every read, so every hit pattern and every
+walk is covered. Keys arrive at least three cycles apart, as from the
+parser. A token is held until the issue register takes it, and its location
+is in range, as al_pcl_csr checks before it issues one.
+
+The harness keeps the kind and location of every slot for 26 cycles after
+issue. For each memory it checks that the slot the history places at the
+memory's stage is the one that reads or writes it, and that no other slot
+selects it. One freely picked table token and one freely picked key are
+followed by their ages. Where the key reads a memory that the token writes,
+it must see the write exactly when it was issued after the token. Every key
+must leave a verdict 26 cycles after its issue, and the picked key's verdict
+must name the source of its rule.
+
+The config task covers the two configuration tokens, which the harness
+models in issue order. A key's ``iss_addr`` must be its destination address
+if the last ADDR_SEL token issued before it carried 1, and its source
+address if that token carried 0 or there was none since reset
+(``a_config_addr``). A key that hits neither table must get the verdict of
+the word of the last DEFAULT token issued before it, or of rule word 0 if
+there was none (``a_config_default``). For example, with a DEFAULT token
+issued in cycle 10 and keys in cycles 8 and 11, only the second key gets the
+new rule, although the token reaches the default register 22 cycles later.
+
+The rule unit carries each slot's kind, rule word and rule index through a
+ring of 21 entries and takes them back at the rule choice in cycle 22. The
+rule, verdict and config tasks need invariants that tie the ring to the
+issue history, because the solver would otherwise start the induction from
+a ring that disagrees with it (``g_ring[s].h_ring_*`` and ``h_ring_*``).
+The entry s places behind the ring pointer holds the slot issued s cycles
+ago, the default register equals the modelled default rule of 22 cycles
+ago, and each DEFAULT token in the ring links two neighbouring values of
+that history. The picked key's fields and default rule are followed through
+the ring and the three stages behind the choice. With these invariants the
+three tasks are proved at k = 3 and 6. Before, the rule and verdict tasks
+were bounded runs to depth 64, which took 1 and 3.5 minutes.
+
+The proof leaves out the parser, al_pcl_out, al_pcl_csr and the contents of
+the memories. The exact row that a lookup reads is checked in simulation
+only, because proving the two 105-bit hash trees equal stalls the solver.
+That the CLEAR and CONFIG commands issue the ADDR_SEL and DEFAULT tokens is
+checked by the al_pcl tests in simulation, which run CLEAR with both
+settings of ADDR_SEL and CONFIG with permitting and discarding rules.
+
 Assertions in simulation
 ------------------------
 
@@ -316,6 +399,9 @@ Checker             Assertions
 ``al_sad_chk``      ``a_commit_rule``, ``a_commit_once``, ``a_commit_top``,
                     ``a_commit_window``, ``a_commit_writes``
 ``al_kex_ct_chk``   ``a_ct_trace``, ``a_ct_exit_in_checks``
+``al_pcl_chk``      ``a_rule_write``, ``a_rule_read``, ``a_rule_select``, ``a_rule_key``,
+                    ``a_verdict_order``, ``a_verdict_source``, ``a_verdict_default``,
+                    ``a_key_address``, ``a_addr_sel_held``
 =================== ==========================================================================
 
 In simulation al_sad_chk keeps a shadow of every top, window and generation
@@ -323,6 +409,9 @@ from the RAM writes, and records each accepted number under its SA and
 install count, so ``a_commit_once`` compares against every earlier
 acceptance rather than one watched number. The page allocator properties are
 already in ``al_ras_chk`` (``a_pages_total`` and the page owner checks).
+al_pcl_chk models ADDR_SEL and the default rule from the tokens as they
+leave the issue register, like the proof, and checks every key's address and
+every default verdict against them rather than one picked key.
 The two FIFO proofs, ``fifo_ram`` and ``ras_fifo``, have no counterpart in
 the checkers.
 

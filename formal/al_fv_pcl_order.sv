@@ -40,6 +40,9 @@ module al_fv_pcl_order (
   localparam RULE_STAGE = PCL_LAT_LOOKUP + 1;
   localparam VERDICT_STAGE = PCL_LAT_LOOKUP + 4;
   localparam DEPTH = VERDICT_STAGE + 1;
+  localparam RING = PCL_LAT_LOOKUP - 1;
+  localparam RING_PTR_W = $clog2(RING);
+  localparam INFO_W = PCL_PROTO_W + 1 + PCL_SA_W;
   localparam AGE_W = 5;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
@@ -578,25 +581,17 @@ module al_fv_pcl_order (
     end
   end
 
-  // The picked key's verdict. The default rule it gets is the one set by the
-  // last DEFAULT token issued before it.
+  // Picked key: fields at issue, the default rule then in force, and the
+  // table hits at the rule choice
   logic [PCL_RULE_W-1:0] default_q;
   logic [PCL_RULE_W-1:0] k_default_q;
   logic [PCL_SA_W-1:0] k_sa_q;
   logic k_prot_q;
   logic [PCL_PROTO_W-1:0] k_proto_q;
+  logic [INFO_W-1:0] k_info;
   logic k_exact_q;
   logic k_prefix_q;
-  logic [PCL_REASON_W-1:0] want_reason;
-  logic want_permit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      default_q <= '0;
-    end else if (iss_kind == PCL_KIND_DEFAULT) begin
-      default_q <= iss_data[PCL_RULE_W-1:0];
-    end
-  end
+  logic [PCL_HIT_W-1:0] k_hit;
 
   always_ff @(posedge clk) begin
     if (k_pick) begin
@@ -610,6 +605,132 @@ module al_fv_pcl_order (
       k_prefix_q <= tri_hit;
     end
   end
+
+  assign k_info = {k_proto_q, k_prot_q, k_sa_q};
+  assign k_hit  = k_exact_q ? PCL_HIT_EXACT : k_prefix_q ? PCL_HIT_PREFIX : PCL_HIT_DEFAULT;
+
+  always @(posedge clk) begin
+    if (rst_n && k_seen_q && k_age_q == AGE_W'(VERDICT_STAGE)) begin
+      a_verdict_picked : assert (rul_vd_valid);
+      a_verdict_source : assert (rul_vd_data[PCL_VERDICT_HIT_LSB+:PCL_HIT_W] == k_hit);
+    end
+  end
+
+  // ADDR_SEL model, set by the tokens as they are issued
+  logic addr_sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_sel_q <= 1'b0;
+    end else if (iss_kind == PCL_KIND_ADDR_SEL) begin
+      addr_sel_q <= iss_data[0];
+    end
+  end
+
+  // The issue unit takes the new setting one cycle ahead of the model, as the
+  // token enters the issue register
+  always @(posedge clk) begin
+    if (rst_n) begin
+      h_addr_sel :
+      assert (u_issue.iss_addr_sel == (iss_kind == PCL_KIND_ADDR_SEL ? iss_data[0] : addr_sel_q));
+      a_config_addr :
+      assert (iss_kind != PCL_KIND_KEY || iss_addr == (addr_sel_q ?
+          iss_key[PCL_KEY_DST_LSB+:PCL_ADDR_W] : iss_key[PCL_KEY_SRC_LSB+:PCL_ADDR_W]));
+    end
+  end
+
+  // DEFAULT model, set by the tokens as they are issued, and its history
+  logic [PCL_RULE_W-1:0] default_h[PCL_LAT_LOOKUP+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      default_q <= '0;
+    end else if (iss_kind == PCL_KIND_DEFAULT) begin
+      default_q <= iss_data[PCL_RULE_W-1:0];
+    end
+  end
+
+  assign default_h[0] = default_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 1; s <= PCL_LAT_LOOKUP; s++) default_h[s] <= '0;
+    end else begin
+      for (int s = 1; s <= PCL_LAT_LOOKUP; s++) default_h[s] <= default_h[s-1];
+    end
+  end
+
+  // Rule unit sideband ring: the slot issued s cycles ago sits s entries
+  // behind the pointer
+  for (genvar s = 1; s <= RING; s++) begin : g_ring
+    logic [ RING_PTR_W-1:0] entry;
+    logic [ PCL_KIND_W-1:0] kind;
+    logic [ PCL_RULE_W-1:0] word;
+    logic [RULE_ADDR_W-1:0] index;
+
+    assign entry = u_rule.ring_ptr_q >= RING_PTR_W'(s) ? u_rule.ring_ptr_q - RING_PTR_W'(s) :
+        u_rule.ring_ptr_q + RING_PTR_W'(RING - s);
+    assign kind = u_rule.ring_kind_q[entry];
+    assign word = u_rule.ring_word_q[entry];
+    assign index = u_rule.ring_index_q[entry];
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        h_ring_kind : assert (kind == kind_h[s]);
+        h_ring_index :
+        assert (!(kind_h[s] == PCL_KIND_RREAD || kind_h[s] == PCL_KIND_RWRITE) ||
+                               index == loc_h[s][PCL_LOC_INDEX_LSB+:RULE_ADDR_W]);
+        h_ring_chain :
+        assert (default_h[s-1] == (kind_h[s] == PCL_KIND_DEFAULT ? word : default_h[s]));
+        h_ring_key :
+        assert (!(k_seen_q && k_age_q == AGE_W'(s)) ||
+                             (word[INFO_W-1:0] == k_info && default_h[s] == k_default_q));
+      end
+    end
+  end
+
+  // Choice register, the default register and the key stages behind them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      h_ring_ptr : assert (u_rule.ring_ptr_q < RING_PTR_W'(RING));
+      h_ring_side_kind : assert (u_rule.side_kind_q == kind_h[PCL_LAT_LOOKUP]);
+      h_ring_side_index :
+      assert (!(kind_h[PCL_LAT_LOOKUP] == PCL_KIND_RREAD ||
+                                   kind_h[PCL_LAT_LOOKUP] == PCL_KIND_RWRITE) ||
+                                 u_rule.side_index_q ==
+                                 loc_h[PCL_LAT_LOOKUP][PCL_LOC_INDEX_LSB+:RULE_ADDR_W]);
+      h_ring_side_chain :
+      assert (default_h[PCL_LAT_LOOKUP-1] == (kind_h[PCL_LAT_LOOKUP] == PCL_KIND_DEFAULT ?
+          u_rule.side_word_q : default_h[PCL_LAT_LOOKUP]));
+      h_ring_side_key :
+      assert (!(k_seen_q && k_age_q == AGE_W'(PCL_LAT_LOOKUP)) ||
+                               (u_rule.side_word_q[INFO_W-1:0] == k_info &&
+                                default_h[PCL_LAT_LOOKUP] == k_default_q));
+      h_ring_default : assert (u_rule.default_q == default_h[PCL_LAT_LOOKUP]);
+      h_ring_key_s1 : assert (u_rule.key_s1 == (kind_h[PCL_LAT_LOOKUP+1] == PCL_KIND_KEY));
+      h_ring_key_s2 : assert (u_rule.key_s2 == (kind_h[PCL_LAT_LOOKUP+2] == PCL_KIND_KEY));
+      h_ring_key_s3 : assert (u_rule.key_s3 == (kind_h[PCL_LAT_LOOKUP+3] == PCL_KIND_KEY));
+      h_ring_pick_s1 :
+      assert (!(k_seen_q && k_age_q == AGE_W'(PCL_LAT_LOOKUP + 1)) ||
+                              (u_rule.info_s1 == k_info && u_rule.default_s1 == k_default_q &&
+                               u_rule.hit_s1 == k_hit &&
+                               u_rule.table_s1 == (k_exact_q || k_prefix_q)));
+      h_ring_pick_s2 :
+      assert (!(k_seen_q && k_age_q == AGE_W'(PCL_LAT_LOOKUP + 2)) ||
+                              (u_rule.info_s2 == k_info && u_rule.default_s2 == k_default_q &&
+                               u_rule.hit_s2 == k_hit &&
+                               u_rule.table_s2 == (k_exact_q || k_prefix_q)));
+      h_ring_pick_s3 :
+      assert (!(k_seen_q && k_age_q == AGE_W'(PCL_LAT_LOOKUP + 3)) ||
+                              (u_rule.info_s3 == k_info && u_rule.default_s3 == k_default_q &&
+                               u_rule.hit_s3 == k_hit &&
+                               u_rule.table_s3 == (k_exact_q || k_prefix_q)));
+    end
+  end
+
+  // The picked key without a table hit gets the default rule of its issue
+  logic [PCL_REASON_W-1:0] want_reason;
+  logic want_permit;
 
   always @(*) begin
     want_permit = 1'b0;
@@ -629,18 +750,13 @@ module al_fv_pcl_order (
 
   always @(posedge clk) begin
     if (rst_n && k_seen_q && k_age_q == AGE_W'(VERDICT_STAGE)) begin
-      a_verdict_picked : assert (rul_vd_valid);
-      a_verdict_source :
-      assert (rul_vd_data[PCL_VERDICT_HIT_LSB+:PCL_HIT_W] ==
-                                 (k_exact_q ? PCL_HIT_EXACT :
-                                  k_prefix_q ? PCL_HIT_PREFIX : PCL_HIT_DEFAULT));
-      a_verdict_default :
+      a_config_default :
       assert (k_exact_q || k_prefix_q ||
-                                  (rul_vd_data[PCL_VERDICT_PERMIT] == want_permit &&
-                                   rul_vd_data[PCL_VERDICT_REASON_LSB+:PCL_REASON_W] ==
-                                   want_reason && (!want_permit ||
-                                   rul_vd_data[PCL_VERDICT_CLASS_LSB+:PCL_CLASS_W] ==
-                                   k_default_q[PCL_RULE_CLASS_LSB+:PCL_CLASS_W])));
+                                 (rul_vd_data[PCL_VERDICT_PERMIT] == want_permit &&
+                                  rul_vd_data[PCL_VERDICT_REASON_LSB+:PCL_REASON_W] ==
+                                  want_reason && (!want_permit ||
+                                  rul_vd_data[PCL_VERDICT_CLASS_LSB+:PCL_CLASS_W] ==
+                                  k_default_q[PCL_RULE_CLASS_LSB+:PCL_CLASS_W])));
     end
   end
 

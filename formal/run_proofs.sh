@@ -4,7 +4,7 @@ set -u
 formal=$(cd "$(dirname "$0")" && pwd)
 out=${1:-$formal/../build/formal}
 jobs=${2:-4}
-proofs="gcm_ksq fifo_ram:direct fifo_ram:staged ras_fifo ras_pages sad_replay:commit sad_replay:window kex_seq:small kex_seq:full pcl_order:issue pcl_order:exact pcl_order:trie pcl_order:rule pcl_order:verdict"
+proofs="gcm_ksq fifo_ram:direct fifo_ram:staged ras_fifo ras_pages sad_replay:commit sad_replay:window kex_seq:small kex_seq:full pcl_order:issue pcl_order:exact pcl_order:trie pcl_order:rule pcl_order:verdict pcl_order:config"
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 export TMPDIR=/tmp

@@ -349,7 +349,17 @@ module al_pcl_chk (
   else $error("packet FIFO RAM enabled while the datapath clock is stopped");
 
   // Issue: a key takes the slot, a token only a free one, and a key carries
-  // the address that the current ADDR_SEL picks
+  // the address picked by the ADDR_SEL tokens issued before it
+  logic addr_sel_q;
+
+  always_ff @(posedge clk or negedge run_n) begin
+    if (!run_n) begin
+      addr_sel_q <= 1'b0;
+    end else if (clk_en && iss_kind == PCL_KIND_ADDR_SEL) begin
+      addr_sel_q <= iss_data[0];
+    end
+  end
+
   a_token_slot :
   assert property (@(posedge clk) disable iff (!armed) clk_en && tok_ready |-> !key_valid)
   else $error("token taken beside a key");
@@ -359,9 +369,14 @@ module al_pcl_chk (
   else $error("key did not take the issue slot");
 
   a_key_address :
-  assert property (@(posedge clk) disable iff (!armed) clk_en && iss_kind == PCL_KIND_KEY |-> iss_addr == (iss_addr_sel ?
+  assert property (@(posedge clk) disable iff (!armed) clk_en && iss_kind == PCL_KIND_KEY |-> iss_addr == (addr_sel_q ?
       iss_key[PCL_KEY_DST_LSB+:PCL_ADDR_W] : iss_key[PCL_KEY_SRC_LSB+:PCL_ADDR_W]))
-  else $error("key issued with the address ADDR_SEL did not pick");
+  else $error("key issued with the address that ADDR_SEL %0d did not pick", addr_sel_q);
+
+  a_addr_sel_held :
+  assert property (@(posedge clk) disable iff (!armed) clk_en |-> iss_addr_sel == (iss_kind == PCL_KIND_ADDR_SEL ?
+      iss_data[0] : addr_sel_q))
+  else $error("iss_addr_sel moved without an ADDR_SEL token");
 
   a_addr_sel :
   assert property (@(posedge clk) disable iff (!armed) clk_en && sel_taken_q |-> iss_addr_sel == sel_data_q)
