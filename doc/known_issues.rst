@@ -185,13 +185,6 @@ al_kex
        mostly because of the four 32x32 partial-product arrays of the
        64x64 multiplier that the X25519 budget needs. al_kex is laid out
        whole all the same.
-   * - ``make synth`` of al_kex
-     - ``make synth SYN_TOP=al_kex SYN_FILES=rtl/kex.f`` did not finish:
-       yosys-abc's delay-driven mapping had run for 17 minutes when the
-       first attempt was stopped, and for 70 minutes in the second, with
-       Booth encoding of the multiplier, when it was stopped too. The
-       multiplier alone did not map in five minutes. The stock
-       flow's own synthesis of the same RTL takes about ten minutes.
    * - Million-call X25519 vector
      - RFC 7748's 1,000,000-call vector needs about 2x10^11 cycles and is
        not run. The 1,000-call vector passes (``make kex-x25519-1000``).
@@ -199,3 +192,46 @@ al_kex
      - The proof compares two sequencers only until one of them leaves at
        its input-check exit alone. A command that follows such a command
        is compared in simulation only (:doc:`formal`).
+
+al_pcl
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason and state
+   * - Layout and routed power
+     - The first layout of al_pcl (``make pnr PNR_TOP=al_pcl
+       PNR_FILES=rtl/pcl.f``, RTL bae9c9a, whole, as it is under 40,000
+       cells) got through clock tree synthesis with +0.30 ns setup and
+       global routing with +0.20 ns setup and one hold violation left, on a
+       3,871 um square die at 35% utilization, which the 25 SRAM macros
+       set. Detailed routing had not finished, so al_pcl has no routed
+       figure and no DRC result, and the routed power of an idle
+       classifier and one at full rate is not measured.
+   * - Verdict queue of 32 entries
+     - The verdict queue never holds more than 22 verdicts, which its bound
+       checker asserts in every test, but it is built 32 deep because
+       al_fifo needs a power of two. The 10 unused entries cost about 140
+       flops.
+   * - The ordering proof does not check the lookup row
+     - ``pcl_order`` proves at which stage every slot reads or writes each
+       memory, and in which order, but not which exact-table row a key's
+       hash picks, because the solver stalled on the equivalence of the
+       105-bit hash. The row is checked against the C function of
+       :doc:`pcl_interface` by the exact-table unit testbench and by the
+       top-level tests.
+   * - Planted default-rule faults end undecided
+     - Three planted faults in the default-rule path of al_pcl_rule make
+       the ``pcl_order`` tasks undecided rather than failed, because no
+       verdict shows them within the base case of 3 to 6 cycles. ``make
+       formal`` fails on an undecided proof, and a bounded run of the
+       ``config`` task to depth 34 gives a trace for each (:doc:`formal`).
+   * - Ports of al_pcl_issue
+     - ``iss_tok_ready`` is a combinational function of the parser's key
+       pulse and the command engine's token valid, both flops, so the
+       issue stage has a path from an input to an output. The two other
+       ends are flops, so the path is one gate deep inside al_pcl.
+

@@ -222,8 +222,8 @@ which gives the router a vertical layer over the macros. TopMetal2 carries
 only the power grid. The repair step runs as the flow has it, with no
 step skipped. With this setting al_sad, which has 13 macros, got through
 global routing, both repair steps and the reroutes after them without the
-crash. al_dec and al_enc, where the crash was seen, have not been run with
-it yet.
+crash. al_dec and al_enc, where the crash was seen, got through global
+routing and its repair with it too (RTL 16b86f1).
 
 Results
 -------
@@ -299,11 +299,19 @@ the flow's ``5_global_route.rpt`` where it got that far:
      - none yet. After clock tree synthesis setup is +0.19 ns on a
        2,015 x 2,015 um die.
 
-al_dec and al_enc have not been laid out on the current RTL. Their
-earlier layouts had not finished either (al_dec completed detailed routing
-without a violation and was rerouting after 89 antenna diodes, al_enc was
-in detailed routing). None of the submodule runs of al_gcm other than the
-lane, and none of al_ras, has been started.
+The runs on RTL 16b86f1, with the registered unit boundaries, stand as
+follows. al_enc got through global routing with +0.04 ns setup and one
+hold violation left, and its first detailed-routing pass ended with about
+16,000 violations; it was stopped in the second pass, which was not going
+to end within the time the machine had. al_dec got through global routing
+with +0.07 ns setup and no hold violation, and was stopped in the pin
+access of detailed routing to free its place for the al_pcl layout.
+The AES lane (al_gcm_lane) got through global routing with +0.11 ns
+setup, and detailed routing started with 15,894 violations and had 10,190
+after its second pass, about two hours in. The first layout of al_pcl is
+described in :doc:`known_issues`.
+None of the submodule runs of al_gcm other than the lane, and none
+of al_ras, has been started.
 
 Wall times are on 2 to 4 threads of a machine that other jobs kept at a
 load of 12 to 20 on 8 cores. The first al_frg run spent 21 minutes in

@@ -50,9 +50,7 @@ For a unit (``SYN_TOP`` set) ``syn/report.sh`` also runs
 ``syn/elab.tcl`` does, maps it to single-bit gates, cuts every register,
 latch, SRAM macro and clock gate, and lists each input port that reaches an
 output port through logic alone. The list goes to ``io_paths.rpt`` in the
-run's directory, and the run fails on any pair other than the APB
-completion of al_pwr_csr (``pready``, ``pslverr`` and ``prdata`` from
-``psel``, ``penable``, ``pwrite`` and ``paddr``). The same script can be
+run's directory, and the run fails on any pair at all. The same script can be
 run without a placement, for example
 ``SYN_TOP=al_sad SYN_FILES=rtl/sad.f SYN_OUT=build/io yosys -c syn/io_paths.tcl``.
 
@@ -123,6 +121,27 @@ Total         345,897      54  6,434,552   8,828,666        +1.79        +2.06
 al_ras grew by 5,086 cells with its changes, and the
 buffering step added 53,254 buffers.
 
+The run on the RTL with the registered APB completion of al_pwr_csr and
+the al_ras landing registers and FIFOs (commit 34aa937) took 22 minutes:
+
+===========  ========  ======  =========  ==========  ===========  ===========
+Unit         Cells     Macros  Cell area  Macro area  Setup, slow  Setup, fast
+===========  ========  ======  =========  ==========  ===========  ===========
+al_enc         15,703       6    313,623     376,543        +4.69        +6.18
+al_gcm        136,446       0  2,175,063           0        +5.81        +9.55
+al_frg          4,900       0    120,026           0        +6.19        +6.81
+al_sad         35,758      13    649,573   1,963,592        +2.84        +8.76
+al_ras         99,843      28  2,015,637   5,501,476        +3.15        +5.75
+al_dec         19,837       5    450,262     685,755        +4.36        +6.94
+al_pwr_csr     34,578       2    753,421     301,300        +4.58        +6.13
+al_top              3       0        105           0        +5.54        +6.53
+Total         347,068      54  6,477,709   8,828,666        +2.84        +5.75
+===========  ========  ======  =========  ==========  ===========  ===========
+
+The path from ``penable`` to ``pslverr`` is gone, so the worst path of the
+block is now the one from the al_sad record macro, and the buffering step
+added 53,033 buffers.
+
 Units placed alone
 ------------------
 
@@ -137,9 +156,11 @@ of its own, so its macros are at the edges of a much smaller die than in
 the full block. Hold was reported on an ideal clock, so the negative
 figures are the SRAM input hold times.
 
-In the units placed alone below, the al_enc, al_gcm, al_sad, al_dec and
-al_pwr_csr rows are from the RTL with registered unit boundaries, and their
-runs reported no port path other than the APB completion of al_pwr_csr.
+In the units placed alone below, the al_enc, al_gcm, al_sad and al_dec rows
+are from the RTL with registered unit boundaries, and the al_ras and
+al_pwr_csr rows from the RTL with the registered APB completion and the
+al_ras landing registers (the placed runs took 46 minutes for al_ras and 5
+for al_pwr_csr). None of them has a path from an input to an output.
 
 .. list-table::
    :header-rows: 1
@@ -177,12 +198,12 @@ runs reported no port path other than the APB completion of al_pwr_csr.
      - +0.67
      - -0.04
    * - al_ras
-     - 98,848
-     - 119,615
+     - 99,496
+     - 120,768
      - 28
-     - -0.49
-     - +3.71
-     - -0.49
+     - -0.36
+     - +4.00
+     - -0.36
      - -0.30
    * - al_dec
      - 19,665
@@ -193,16 +214,21 @@ runs reported no port path other than the APB completion of al_pwr_csr.
      - +1.66
      - -0.23
    * - al_pwr_csr
-     - 34,566
-     - 41,254
+     - 34,188
+     - 40,953
      - 2
-     - -0.23
-     - +1.14
-     - +2.50
+     - +0.49
+     - +4.37
+     - +3.06
      - -0.00
 
 The al_ras row is from the RTL in which every SRAM pin of the unit has a
-register of its own and the unit boundary is registered. Before that it had
+register of its own, every macro output lands in a register with nothing
+in front of it, and the two-port FIFOs drive every macro pin from flops.
+Its worst path (-0.36 ns) runs from the read pointer of the parser's
+fragment queue through the queue's read mux and the 64 key compares of the
+context CAM into the match register. The page-table landing register
+still sits 3.1 ns of wire from its macro (-0.20 ns). Before these changes it had
 94,434 cells and -0.86 ns, and -1.44 ns on the port path from
 ``csr_init_done`` to ``s_black_tready``. Its worst path now runs from the
 page-table macro through 3.6 ns of wire into the enable mux of the landing
@@ -398,3 +424,25 @@ alone, and in the layouts, are listed with their figures in
 :doc:`known_issues`.
 al_gcm passes its placed run with +0.02 ns, so its AES round, GHASH loop
 and key step still have no margin.
+
+Companion blocks
+----------------
+
+``make synth`` takes al_kex and al_pcl alone with their file lists. al_kex
+is mapped with the abc script of the stock OpenROAD flow, because the
+delay-driven mapping of the default script ran for more than an hour on its
+64x64 multiplier. ``SYN_ABC=stock`` or ``SYN_ABC=default`` picks the script
+for any top.
+
+=========  ======  ======  =========  ==========  ===========  ===========  ==========  ===========================================
+Block      Cells   Macros  Cell area  Macro area  Setup, slow  Setup, fast  Wall time   Make target
+=========  ======  ======  =========  ==========  ===========  ===========  ==========  ===========================================
+al_kex     87,376       4    996,429     385,067        +2.21        +5.76  18 min      ``make synth SYN_TOP=al_kex SYN_FILES=rtl/kex.f``
+al_pcl     22,144      25    515,622   4,613,181        +3.15        +6.26  6 min       ``make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f``
+=========  ======  ======  =========  ==========  ===========  ===========  ==========  ===========================================
+
+Both have no path from an input to an output. The al_kex figures are from
+commit 7e68e3b, with the registered APB completion, and the al_pcl figures
+from commit 48dc310, before al_pcl_rule lost a redundant mask of the default
+rule.
+

@@ -12,7 +12,9 @@ block meets 80 MHz before placement. Layout sign-off is open: only al_frg
 has a finished layout, the other units and submodules are part way through
 the flow or not run, and the routed power of the whole block is not
 measured. Each miss and its best figure is listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+[doc/known_issues.rst](doc/known_issues.rst). The repository also holds two
+companion blocks, each usable alone: al_kex for rekeying and al_pcl, the
+inbound policy classifier (sections below).
 
 ```
               +--------+  ESP   +---------------------+ ESP+ICV +--------+
@@ -121,14 +123,14 @@ in the first column.
 |---|---|---|
 | Unit and top-level tests, capture flow | 254 passed, 0 failed: eleven unit testbenches (89 tests of the IPsec units, 41 of al_kex), 96 IPsec top-level tests, 23 al_kex top-level tests and 5 capture cases | `make test SEED=7` |
 | Replay models | 17,977,042 and 49,649 states, no error | `make model` |
-| Formal proofs | retirement order, both replay properties, page allocator, the FIFO with and without its write stage, and the constant time of the al_kex sequencer at two widths, proved by induction | `make formal` |
-| Mutants | 38 of 40 killed (30 rows across the IPsec units, 10 across al_kex), 2 proved equivalent with eqy | `make mutants` |
-| RTL coverage | IPsec engine 99.66% of lines and 99.29% of branches after 8 exclusions with reasons, every test-plan cover point hit, 1 more excluded as unreachable; al_kex 100% of its 763 lines and 152 branches after 3 exclusions with reasons, all 30 of its cover points hit | `make coverage` |
-| Synthesis of the whole block on IHP SG13G2 | 345,897 cells (6.43 mm2 of cell area) and 54 SRAM macros (8.83 mm2), with the registered unit boundaries and the al_ras changes | `make synth` |
-| Worst setup slack at 80 MHz of the whole block before placement | +1.79 ns slow, +2.06 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
-| Worst setup slack at 80 MHz, slow corner, units placed alone | al_enc +1.44 ns, al_gcm +0.02 ns, al_sad +0.67 ns and al_dec +0.07 ns with registered unit boundaries and no port-to-port path; al_pwr_csr -0.23 ns on its APB completion path from `penable` to `pslverr` (+2.50 ns register to register); al_ras -0.49 ns register to register after its macro pin and boundary registers (see the known issues) | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
+| Formal proofs | retirement order, both replay properties, page allocator, the two RAM FIFOs (al_fifo_ram with and without its write stage, al_ras_fifo), the constant time of the al_kex sequencer at two widths and the lookup order of al_pcl in six tasks, all fifteen proved by induction | `make formal` |
+| Mutants | 48 of 50 killed (30 rows across the IPsec units, 10 across al_kex, 10 across al_pcl), 2 proved equivalent with eqy | `make mutants` |
+| RTL coverage | IPsec engine 99.66% of lines and 99.29% of branches after 8 exclusions with reasons, every test-plan cover point hit, 1 more excluded as unreachable; al_kex 100% of its 780 lines and 162 branches after 3 exclusions with reasons, all 30 of its cover points hit; al_pcl 100% of its 733 lines and 248 branches after 2 exclusions with reasons, all 44 of its cover points hit | `make coverage` |
+| Synthesis of the whole block on IHP SG13G2 | 347,068 cells (6.48 mm2 of cell area) and 54 SRAM macros (8.83 mm2), in 22 minutes | `make synth` |
+| Worst setup slack at 80 MHz of the whole block before placement | +2.84 ns slow, +5.75 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
+| Worst setup slack at 80 MHz, slow corner, units placed alone | al_enc +1.44 ns, al_gcm +0.02 ns, al_sad +0.67 ns and al_dec +0.07 ns and al_pwr_csr +0.49 ns, with registered unit boundaries, APB completion from flops and no path from an input to an output in any unit; al_ras -0.36 ns register to register through the context CAM compare, with every macro output landed in a plain register (see the known issues) | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
 | Layout of al_frg, whole unit | 7,591 cells on a 638 x 638 um die, 7,784 of 7,784 nets routed, 0 DRC violations, setup +1.34 ns slow and +1.89 ns fast, hold +0.09 ns slow and +0.11 ns fast | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
-| Layouts of the other units | not finished on the current RTL: the AES lane routed with no violation after seven detailed-routing iterations, its antenna reroute not ended (+0.10 ns setup, +0.08 ns hold at global routing); al_sad through global routing and repair with -0.06 ns at the `sad_h_key` port; al_pwr_csr through clock tree synthesis (+0.19 ns); al_enc, al_dec and the other al_gcm and al_ras submodules not run (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
+| Layouts of the other units | not finished: on the current RTL of al_enc and al_dec, both through global routing and its repair without the router crash (+0.04 ns and +0.07 ns setup) and stopped in detailed routing; the AES lane on the current RTL through global routing (+0.11 ns setup) and in detailed routing with 10,190 violations left after two passes; on earlier RTL, al_sad through global routing with -0.06 ns at the `sad_h_key` port and al_pwr_csr through clock tree synthesis; the other al_gcm and al_ras submodules not run (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
 | Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists, al_dec synthesized netlist | `make gate GATE_TOP=al_frg` |
 | A top-level test on the al_top netlist from unknown state | `smoke` (8,087 cycles) and `registers` (8,124 cycles) match the RTL on every control output in every cycle and on every data byte that `tkeep` marks, on the netlist with the registered unit boundaries and the al_ras changes | `make gate GATE_TOP=al_top` |
 
@@ -182,9 +184,68 @@ The al_kex checks run inside the project's targets: `make lint`, `make elab`,
 | RFC 7748 1,000-call vector | matches, 201,440,895 cycles | `make kex-x25519-1000` |
 | RFC 7748 1,000,000-call vector | not run (about 2x10^11 cycles) | none |
 | Constant time of the sequencer | same instructions, modulus, slots and RAM addresses in every cycle for any operand data and flags, apart from the input-check exit, proved by induction at scalar widths 4 and 256 | `make formal` |
-| Size | 88,731 cells from the layout flow's synthesis, about half of them mapping buffers (49,960 instances after placement), and 4 SRAM macros; above the 40,000 cells under which a block counts as small, see the known issues | `make pnr PNR_TOP=al_kex PNR_FILES=rtl/kex.f PNR_UTILIZATION=45` |
-| Layout at 80 MHz | not finished: -1.63 ns setup at the slow corner after clock tree synthesis, from an operand RAM macro to the `prdata` port; global routing not finished | `make pnr PNR_TOP=al_kex PNR_FILES=rtl/kex.f PNR_UTILIZATION=45` |
+| Synthesis and timing before placement | 87,376 cells (1.00 mm2 of cell area) and 4 SRAM macros (0.39 mm2); worst setup slack +2.21 ns slow and +5.76 ns fast; no input-to-output path; 18 minutes, mapped with the stock flow's abc script | `make synth SYN_TOP=al_kex SYN_FILES=rtl/kex.f` |
+| Size in the layout flow | 88,731 cells from the layout flow's synthesis, about half of them mapping buffers (49,960 instances after placement), and 4 SRAM macros; above the 40,000 cells under which a block counts as small, see the known issues | `make pnr PNR_TOP=al_kex PNR_FILES=rtl/kex.f PNR_UTILIZATION=45` |
+| Layout at 80 MHz | not finished: the last run, on the RTL before the registered APB completion, had -1.63 ns setup at the slow corner after clock tree synthesis from an operand RAM macro to the `prdata` port, which now comes from a register; the layout by submodule has not been run | `make pnr PNR_TOP=al_kex PNR_FILES=rtl/kex.f PNR_UTILIZATION=45` |
 | Routed power, idle and busy | not measured on a routed layout; after clock tree synthesis with wires estimated, typical corner: idle 1.640 mW (clock network 61%), P-256 key generation 21.899 mW (20%), X25519 21.057 mW (21%) | `make -j2 kex-pnr-power KEX_PWR_STAGE=4_cts` |
+
+## al_pcl, the inbound policy classifier
+
+al_pcl is a companion block, usable alone or behind the engine's red out.
+It checks every inner IPv4 packet against the inbound policy: an exact
+table of flows, a longest-prefix table on the source or destination
+address, and a default rule, with the rule's class or the drop reason for
+every packet. It has its own top, file list (`rtl/pcl.f`), register header
+([sw/al_pcl_regs.h](sw/al_pcl_regs.h)) and interface document
+([doc/pcl_interface.rst](doc/pcl_interface.rst)), and it shares only the
+common wrappers with the other blocks.
+
+```
+               +-------------+  key  +-------+   +-------------+   +------------+ verdict +-------------+
+ s_axis ------>| al_pcl_parse|------>| issue |-->| al_pcl_exact|-->| al_pcl_rule|-------->| al_pcl_out  |----> m_axis
+ (tuser = SA)  +-------------+       +-------+-->| al_pcl_trie |-->|  rule RAM  |         | forward or  | (tuser = SA,
+                     | beats              ^      +-------------+   +------------+         | drop, order |  class)
+                     v                    | tokens                                        +-------------+
+               packet FIFO, 64 beats -----|----------------------------------------------------^
+ APB4 <------> al_pcl_csr: registers, command engine, counters, init pass, clock enable, irq
+```
+
+- One beat per cycle in and out, cut-through, packets in arrival order.
+  The parser reads options up to IHL 15, takes ports for TCP, UDP and SCTP
+  in first and whole packets, and marks non-initial fragments in the key.
+- An exact table of two hashed banks of 512 rows of two entries with four
+  full-key compares per lookup, and a seven-level trie (level 0 by the top
+  8 address bits, then 256 nodes of 16 entries per level) that keeps the
+  deepest rule on the walk. Every memory is an SRAM macro with a
+  registered address and landed read data.
+- 1,024 rules (permit or discard, SA binding, protocol, class), exact over
+  prefix over default, and ten 64-bit counters by outcome and reason.
+- Hitless updates: every table and configuration change travels the
+  lookup pipeline as a token in order with the keys, so each packet sees
+  each write entirely or not at all, and table writes never stall
+  `s_axis`.
+- The datapath runs on a gated clock with an idle hysteresis, and the
+  registers on the free-running clock.
+
+The al_pcl checks run inside the project's targets: `make lint`,
+`make elab`, `make test` (its two unit testbenches, its top-level tests,
+which `make -f dv/pcl/pcl.mk pcl-test` also runs alone, and the chained
+al_top and al_pcl test of `make -f dv/pcl/chain/chain.mk pcl-chain-test`),
+`make formal`, `make coverage` and `make mutants`.
+
+| Target | Measured | Make target |
+|---|---|---|
+| One beat per cycle in and out for packets of 20 bytes and more, `m_axis` always ready | 1.0000 beats per cycle in and out at 20, 64 and 1,500 bytes and a mix, no `s_axis` stall | `make test` (pcl `rate_20`, `rate_64`, `rate_1500`, `rate_mix`) |
+| Verdict within 40 cycles of the key | 27 cycles after the key, for every key (bound assertion of `dv/checkers/al_pcl_chk.sv`) | `make test` |
+| First beat out within 48 cycles of the first beat in, 20-byte header, running classifier | 32 cycles | `make test` (pcl `rate_20`) |
+| A packet at a gated classifier at most 8 cycles later | 1 cycle later (33 against 32) | `make test` (pcl `wake`) |
+| Clock-enabled fraction at most 15% at 10% load of 1,500-byte packets | 10.83% (16,640 of 153,600 cycles) | `make test` (pcl `clock_fraction`) |
+| 1,024 random flows fit with the host's walk | all 1,024 placed and each looked up | `make test` (pcl `flows_1024`) |
+| Any 256 prefixes fit | 256 prefixes of 29 to 32 bits under distinct top bytes, which take every node of levels 1 to 6, placed and looked up, and every node free again after their deletes | `make test` (pcl `prefixes_256`) |
+| Ordering of keys and table tokens | a key issued after a write or configuration token sees it at every stage and one issued before does not, verdicts in key order, proved by induction at 4 rows, 4 nodes and 4 rules | `make formal` (`pcl_order`) |
+| Synthesis and timing before placement | 22,144 cells (0.52 mm2) and 25 SRAM macros (4.61 mm2); worst setup slack +3.15 ns slow and +6.26 ns fast; no input-to-output path | `make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f` |
+| Layout at 80 MHz | not finished: through clock tree synthesis (+0.30 ns setup) and global routing (+0.20 ns setup, one hold violation left) on a 3,871 um square die at 35% utilization, detailed routing not finished | `make pnr PNR_TOP=al_pcl PNR_FILES=rtl/pcl.f` |
+| Routed power, idle and at full rate | not measured, because no routed layout exists | none |
 
 ## Known issues
 
@@ -193,6 +254,8 @@ See [doc/known_issues.rst](doc/known_issues.rst).
 ## Documents
 
 - [doc/interface.rst](doc/interface.rst): ports, registers, packet formats and rules
+- [doc/kex_interface.rst](doc/kex_interface.rst) and [doc/pcl_interface.rst](doc/pcl_interface.rst): the same for al_kex and al_pcl
+- [doc/kex_units.rst](doc/kex_units.rst) and [doc/pcl_units.rst](doc/pcl_units.rst): their units
 - [doc/units.rst](doc/units.rst): the signals between the units
 - [doc/design_review.rst](doc/design_review.rst): faults found in review and their tests
 - [doc/replay_model.rst](doc/replay_model.rst): the Murphi models of the replay rules
