@@ -48,6 +48,7 @@ include dv/mutants/mutants.mk
 include dv/gate/gate.mk
 include syn/pnr/power.mk
 include syn/pnr/kex_power.mk
+include syn/pnr/pcl_power.mk
 
 clean:
 	rm -rf $(BUILD) rtl/all.f

@@ -185,6 +185,12 @@ al_kex
        mostly because of the four 32x32 partial-product arrays of the
        64x64 multiplier that the X25519 budget needs. al_kex is laid out
        whole all the same.
+   * - ``make kex-pnr-power`` not rerun
+     - Its OpenSTA and report scripts are now shared with ``make
+       pcl-pnr-power`` (``syn/pnr/block_power.tcl`` and
+       ``syn/pnr/block_power_report.sh``). No al_kex layout exists on
+       this revision, so the target has been checked with ``make -n`` and
+       its missing-file check only.
    * - Million-call X25519 vector
      - RFC 7748's 1,000,000-call vector needs about 2x10^11 cycles and is
        not run. The 1,000-call vector passes (``make kex-x25519-1000``).

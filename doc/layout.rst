@@ -704,7 +704,7 @@ Each window goes through three steps:
    writes a VCD of the netlist's nets and cell pins over the window, which
    must hold no unknown value other than the cells' timing-check
    notifiers.
-#. ``syn/pnr/kex_power.tcl`` reads the typical Liberty files, the stage's
+#. ``syn/pnr/block_power.tcl`` reads the typical Liberty files, the stage's
    database, constraints and parasitics and the VCD (``read_vcd -scope
    al_kex_power_tb/u_dut``) and runs ``report_power``.
 
@@ -729,8 +729,9 @@ corner as above. The Clock group holds the clock tree buffers and
 inverters and the clock gate; the clock pins of the flops count in the
 Sequential group.
 
-The summary goes to ``build/kex_power/power.rpt``, one line per window,
-then the ratio of idle over each busy window and the time of each step.
+The summary, which ``syn/pnr/block_power_report.sh`` writes, goes to
+``build/kex_power/power.rpt``, one line per window, then the ratio of idle
+over each busy window and the time of each step.
 Each window's ``report_power`` output is ``build/kex_power/<window>.rpt``.
 The target fails on
 
@@ -811,6 +812,155 @@ steps: a 20,000-cycle window would take about 40 minutes under the same
 load, and ``KEX_PWR_WINDOWS="idle p256 x25519"`` adds a second busy replay
 of the same length, which with ``-j2`` runs beside the first.
 
+Power of al_pcl
+~~~~~~~~~~~~~~~
+
+``make pcl-pnr-power`` (``syn/pnr/pcl_power.mk``) gives the power of the
+al_pcl layout idle and at full rate. Its stimulus is the ``power`` test of
+the al_pcl testbench in ``dv/pcl``, recorded pin by pin and replayed in
+Icarus on the layout's netlist. OpenSTA's ``report_power`` then reads the
+switching of each window on the layout's database through the same
+``syn/pnr/block_power.tcl`` as for al_kex. It runs outside CI. For example
+
+.. code-block:: sh
+
+   make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts
+
+reads the layout after clock tree synthesis in ``build/pnr_al_pcl``.
+
+=========================  ========================  ==================================
+Variable                   Default                   Meaning
+=========================  ========================  ==================================
+``PCL_PWR_LAYOUT``         ``build/pnr_al_pcl``      the layout's flow folder
+``PCL_PWR_SRC``            two folders above it      the repository the layout was made
+                                                     from, whose RTL is recorded
+``PCL_PWR_STAGE``          ``6_final``               the stage read
+``PCL_PWR_WINDOWS``        ``idle full``             the windows, either or both
+``PCL_PWR_IDLE_CYCLES``    4,000                     length of the idle window
+``PCL_PWR_FULL_CYCLES``    3,008                     length of the full-rate window
+``PCL_PWR_SEED``           7                         seed of the recorded test
+``PCL_PWR_INIT``           0                         start value of every flop and
+                                                     macro output, or ``x``
+``PCL_PWR_OUT``            ``build/pcl_power``       outputs
+``PCL_PWR_MIN_ANNOTATED``  95                        percent of pins the VCD must reach
+=========================  ========================  ==================================
+
+The ``power`` test is also part of ``make test``. After reset and
+initialization it writes rule 12 (permit, class 33) and adds the prefix
+10.0.0.0/8 with that rule. The default rule keeps its reset value, which
+drops, so every packet that leaves has come through the prefix. Inputs
+that are not in use hold their last value, as a MAC's do, because the noise
+that the other tests drive there would show up as switching.
+
+``idle``
+  The test waits until the datapath clock has stopped and STATUS.CLK_ON
+  reads 0, and 20 cycles later the window runs for
+  ``PCL_PWR_IDLE_CYCLES`` with no APB access and no packet. The clock
+  enable must stay low throughout.
+``full``
+  1,500-byte packets from random sources in 10.0.0.0/8, none of them a
+  fragment, are sent back to back with ``m_axis_tready`` always high. The
+  window opens when one packet's worth of beats (188) has left, and it must
+  take one beat in and one beat out in every cycle with the datapath clock
+  running. After the drain every packet must have left and HIT_PREFIX must
+  count each of them. The default length is sixteen packet periods.
+
+The target goes through these steps:
+
+#. The netlist is ``6_final.v``, or for another stage written from its
+   database.
+#. The testbench of ``dv/pcl`` is built on the RTL of ``PCL_PWR_SRC`` and
+   runs ``power``, recording the inputs as driven and the outputs just
+   before each rising edge with ``+vectors=<file>``. The test prints the
+   first and last cycle of each window.
+#. ``dv/gate/al_pcl_replay_tb.v`` drives the recorded inputs on the
+   netlist and compares every output. ``s_axis_tready``,
+   ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` are compared in
+   every cycle from the second, the ``m_axis`` data (under ``tkeep``),
+   keep, last and user while ``m_axis_tvalid`` is high, and ``prdata`` in
+   the last cycle of an APB read. An unknown counts as a mismatch. One
+   replay runs the whole recording, so the drain and the counter reads are
+   checked too. Each window then runs again up to its own end and writes
+   a VCD of the netlist's nets and cell pins over the window, which must
+   hold no unknown value other than the cells' timing-check notifiers.
+#. ``syn/pnr/block_power.tcl`` reads the typical Liberty files, the
+   stage's database, constraints and parasitics and the VCD
+   (``read_vcd -scope al_pcl_replay_tb/u_dut``) and runs ``report_power``.
+
+The replay uses the same cell models as for al_kex, with every flop
+starting at 0 and switching 10 ps after its clock edge. The output
+register of every SRAM model starts at 0 as well (``dv/gate/sram_init.awk``
+on a copy of the PDK's core models). Without it a table that has not been
+read since reset, such as level 0 of the prefix trie in the idle window,
+drives unknown data into the pipeline registers behind it, and the idle
+VCD fails its check. Parasitics, corner and power groups are as for al_kex.
+The summary goes to ``build/pcl_power/power.rpt`` and each window's
+``report_power`` output to ``build/pcl_power/<window>.rpt``. The target
+fails on
+
+* a missing layout file or file list, a failed recording,
+* an output of any replay that differs from the recording,
+* an unknown value in a VCD,
+* a VCD that annotates fewer than 95% of the pins
+  (``PCL_PWR_MIN_ANNOTATED``),
+* a missing window line or figure.
+
+No al_pcl layout has finished routing yet, so there is no routed figure.
+These are the figures after clock tree synthesis, with wires estimated on
+the placement, from ``make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts`` on a
+layout of RTL bae9c9a (7,074 flops, 25 macros, 539 clock buffers and 332
+dummy clock loads), in mW. Its al_pcl RTL differs from this revision only
+in where the reserved bits of the default rule are cleared, which the
+recording does not see.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Cycles
+     - Total
+     - Clock group
+     - Clock share
+     - Clock gate
+     - Sequential
+     - Combinational
+     - Macro
+   * - idle
+     - 889 to 4,889
+     - 6.289
+     - 2.088
+     - 33%
+     - 0.001
+     - 4.183
+     - 0.004
+     - 0.013
+   * - full
+     - 5,110 to 8,118
+     - 58.066
+     - 14.655
+     - 25%
+     - 0.008
+     - 31.252
+     - 2.830
+     - 9.329
+
+The ratio of idle over full rate is 0.108. Both VCDs annotated all 105,949
+pins, and the whole recording (9,342 cycles) matched on the netlist. In the
+idle window the clock reaches only the 982 flops of the register unit
+(registers, staging registers and the ten 64-bit counters), the two flops
+of the reset synchronizer and the clock gate. The clock pins of those flops
+make up the Sequential figure. The Combinational figure is small because
+the replay has no gate delays, so glitches are not counted. With
+``PCL_PWR_FULL_CYCLES=6016``, 32 packet periods, the full-rate window gave
+58.135 mW, within 0.2% of sixteen. The replay bench reports a flipped
+``s_axis_tready`` and a wrong ``m_axis_tdata`` byte planted in a copy of
+the recording, and it passes the recording on the RTL of this revision too.
+
+The target took 3 minutes on two cores, on a machine shared with two
+layout runs and a CI run: the whole replay 75 s, the full-rate window 84 s
+of replay and 20 s of OpenSTA, the idle window 19 s and 13 s, and the
+Verilator build most of the rest.
+
 Not run
 -------
 
@@ -820,5 +970,5 @@ RTL, and the other submodule runs of al_gcm and al_ras have not been
 started (see the state of the runs above). ``make pnr-power`` has
 therefore not been run on the lane or on any run of this revision. The
 PDK's KLayout DRC and LVS decks have not been run on the layouts.
-``make kex-pnr-power`` has not been run on a routed al_kex layout, only
-after clock tree synthesis.
+``make kex-pnr-power`` and ``make pcl-pnr-power`` have not been run on a
+routed layout, only after clock tree synthesis.

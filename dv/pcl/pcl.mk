@@ -17,8 +17,10 @@ PCL_HDRS := $(wildcard $(PCL_DV)/*.h)
 PCL_TB_CPP := $(PCL_DV)/tb_pcl.cpp $(PCL_DV)/pcl_env.cpp $(PCL_DV)/pcl_tests.cpp $(PCL_MODEL)
 PCL_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra
 
-# RTL from its file list, checkers when present, and the clock-enable probe
-PCL_RTL = $(addprefix $(PCL_ROOT)/,$(shell cat $(PCL_ROOT)/rtl/pcl.f))
+# RTL from its file list, checkers when present, and the clock-enable probe.
+# PCL_RTL_ROOT takes the RTL of another tree, such as a layout's.
+PCL_RTL_ROOT ?= $(PCL_ROOT)
+PCL_RTL = $(addprefix $(PCL_RTL_ROOT)/,$(shell cat $(PCL_RTL_ROOT)/rtl/pcl.f))
 PCL_CHECKERS := $(sort $(wildcard $(PCL_ROOT)/dv/checkers/al_pcl_chk.sv) \
 	$(wildcard $(PCL_ROOT)/dv/checkers/al_pcl_*_chk.sv))
 PCL_PROBE := $(PCL_DV)/al_pcl_tb_probe.sv
@@ -31,7 +33,7 @@ PCL_VFLAGS := --cc --exe --build -j $(PCL_JOBS) --top-module al_pcl --prefix Vpc
 	--Mdir $(PCL_OBJ) -o $(PCL_BIN) \
 	--assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style \
-	-I$(PCL_ROOT)/rtl/include \
+	-I$(PCL_RTL_ROOT)/rtl/include \
 	-CFLAGS "-O2 -std=c++17 -I$(PCL_DV)" \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 

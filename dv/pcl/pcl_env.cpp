@@ -5,6 +5,7 @@
 #include <climits>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <set>
 
 #include "Vpcl.h"
@@ -31,6 +32,12 @@ constexpr int kMaxErrorsShown = 30;
 constexpr uint64_t kSyncEdges = 2;
 constexpr uint64_t kDefaultLimit = 3000000;
 constexpr uint64_t kNoProgress = 20000;
+
+// Field names and widths of a +vectors file, matched by dv/gate/al_pcl_replay_tb.v
+constexpr const char* kVectorHeader =
+    "cycle rst_n s_axis_tvalid s_axis_tdata:64 s_axis_tkeep:8 s_axis_tlast s_axis_tuser:9 m_axis_tready "
+    "psel penable pwrite paddr:12 pwdata:32 pstrb:4 | s_axis_tready m_axis_tvalid m_axis_tdata:64 "
+    "m_axis_tkeep:8 m_axis_tlast m_axis_tuser:17 prdata:32 pready pslverr irq";
 
 bool has_ports(uint8_t proto) { return proto == 6 || proto == 17 || proto == 132; }
 
@@ -64,6 +71,12 @@ Env::Env(const std::string& test_name, uint64_t seed_value, int argc, char** arg
   }
 #endif
   deadline_ = kDefaultLimit;
+  for (int i = 1; i < argc; i++) {
+    if (strncmp(argv[i], "+vectors=", 9)) continue;
+    vectors_ = fopen(argv[i] + 9, "w");
+    if (!vectors_) fatal("cannot write %s", argv[i] + 9);
+    fprintf(vectors_, "%s\n", kVectorHeader);
+  }
 
   // Power up from random state with rst_n high for a few cycles, so that the
   // fall of rst_n is an edge on the internal reset that every flop sees
@@ -89,6 +102,7 @@ Env::Env(const std::string& test_name, uint64_t seed_value, int argc, char** arg
 
 Env::~Env() {
   probe_env = nullptr;
+  if (vectors_) fclose(vectors_);
 #ifdef PCL_TRACE
   if (vcd_) {
     vcd_->close();
@@ -130,6 +144,7 @@ void Env::fatal(const char* fmt, ...) {
   va_end(ap);
   printf("FAIL %s (%d errors before)\n", test.c_str(), errors);
   fflush(stdout);
+  if (vectors_) fclose(vectors_);
 #ifdef PCL_TRACE
   if (vcd_) vcd_->close();
 #endif
@@ -148,6 +163,13 @@ void Env::clock_probe(bool enabled) {
 
 void Env::start_stats() { stats = Stats{}; }
 
+uint64_t Env::plusarg(const char* name, uint64_t fallback) const {
+  const std::string prefix = std::string(name) + "=";
+  const char* match = ctx_->commandArgsPlusMatch(prefix.c_str());
+  if (!match || !*match) return fallback;
+  return strtoull(match + 1 + prefix.size(), nullptr, 0);
+}
+
 // Simulation
 
 void Env::drive() {
@@ -160,7 +182,7 @@ void Env::drive() {
     top_->pwrite = pwrite_;
     top_->paddr = paddr_;
     top_->pwdata = pwdata_;
-  } else {
+  } else if (!hold_idle_inputs) {
     const uint64_t noise = rng.next();
     top_->pwrite = noise & 1;
     top_->paddr = uint16_t(noise >> 8) & 0xfff;
@@ -213,6 +235,8 @@ void Env::drive() {
     top_->s_axis_tkeep = beat_keep_;
     top_->s_axis_tlast = beat_last_;
     top_->s_axis_tuser = beat_user_;
+  } else if (hold_idle_inputs) {
+    top_->s_axis_tvalid = 0;
   } else {
     top_->s_axis_tvalid = 0;
     top_->s_axis_tdata = rng.next();
@@ -319,6 +343,7 @@ void Env::tick() {
   drive();
   top_->eval();
   sample();
+  if (vectors_) record();
   top_->clk = 1;
   top_->eval();
   dump();
@@ -346,6 +371,17 @@ void Env::dump() {
 #ifdef PCL_TRACE
   if (vcd_) vcd_->dump(ctx_->time());
 #endif
+}
+
+// Inputs as driven and outputs just before the rising edge
+void Env::record() {
+  fprintf(vectors_, "%llu %x %x %llx %x %x %x %x %x %x %x %x %x %x", static_cast<unsigned long long>(cycle),
+          top_->rst_n, top_->s_axis_tvalid, static_cast<unsigned long long>(top_->s_axis_tdata), top_->s_axis_tkeep,
+          top_->s_axis_tlast, top_->s_axis_tuser, top_->m_axis_tready, top_->psel, top_->penable, top_->pwrite,
+          top_->paddr, top_->pwdata, top_->pstrb);
+  fprintf(vectors_, " %x %x %llx %x %x %x %x %x %x %x\n", top_->s_axis_tready, top_->m_axis_tvalid,
+          static_cast<unsigned long long>(top_->m_axis_tdata), top_->m_axis_tkeep, top_->m_axis_tlast,
+          top_->m_axis_tuser, top_->prdata, top_->pready, top_->pslverr, top_->irq);
 }
 
 void Env::run(uint64_t cycles) {

@@ -3,6 +3,7 @@
 
 #include <cstdarg>
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <functional>
 #include <map>
@@ -85,6 +86,7 @@ class Env {
   void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   [[noreturn]] void fatal(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   void limit(uint64_t cycles) { deadline_ = cycle + cycles; }
+  uint64_t plusarg(const char* name, uint64_t fallback) const;
 
   void tick();
   void run(uint64_t cycles);
@@ -142,6 +144,7 @@ class Env {
   double valid_gap = 0;          // chance of an idle s_axis cycle
   double line_bits = 0;          // bits per cycle at s_axis, 0 for no pacing
   double ready_chance = 1.0;     // m_axis_tready per cycle
+  bool hold_idle_inputs = false; // idle inputs keep their last value instead of noise
   uint64_t stall_until = 0;      // m_axis_tready low before this cycle
   bool s_ready() const;
   bool m_valid() const;
@@ -173,12 +176,14 @@ class Env {
   bool check(Record& r);
   void discard_in_flight();
   void dump();
+  void record();
 
   Vpcl* top_ = nullptr;
   VerilatedContext* ctx_ = nullptr;
   VerilatedVcdC* vcd_ = nullptr;
   uint64_t deadline_ = 0;
   uint64_t last_progress_ = 0;
+  FILE* vectors_ = nullptr;  // +vectors=<file>, pins of every cycle for dv/gate/al_pcl_replay_tb.v
 
   // APB
   bool rst_n_ = false;

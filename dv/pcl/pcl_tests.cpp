@@ -1240,6 +1240,63 @@ void test_clock_fraction(Env& env) {
   env.check_counters();
 }
 
+// Idle and full-rate windows for the gate-level power replay, which records
+// the pins with +vectors=<file>
+
+void test_power(Env& env) {
+  const uint64_t idle_cycles = env.plusarg("idle_cycles", 2000);
+  const uint64_t full_cycles = env.plusarg("full_cycles", 1504);
+  const int length = 1500;
+  const uint64_t beats = (length + 7) / 8;
+  env.hold_idle_inputs = true;
+  env.bring_up();
+
+  // Every packet of 10.0.0.0/8 through one prefix, the default rule drops
+  const uint16_t rule = 12;
+  env.set_rule(rule, rule_word(true, 33));
+  env.add_prefix(0x0a000000u, 8, rule);
+
+  // Idle: the datapath clock stopped, no access and no traffic
+  env.wait_until([&] { return !env.clk_en_now && env.cycle > env.clk_en_fell + 8; }, 2000, "the datapath clock stop");
+  if (env.read(reg::kStatus) & reg::kStatusClkOn) env.error("STATUS.CLK_ON is 1 with the datapath clock stopped");
+  env.run(20);
+  env.start_stats();
+  const uint64_t idle_from = env.cycle;
+  env.run(idle_cycles);
+  printf("power-window idle %llu %llu\n", static_cast<unsigned long long>(idle_from),
+         static_cast<unsigned long long>(env.cycle));
+  if (env.stats.clk_en) env.error("the datapath clock ran for %llu cycles of the idle window", static_cast<unsigned long long>(env.stats.clk_en));
+
+  // Full rate: back-to-back packets, m_axis always ready, the window opens
+  // once the output stream has run for a packet
+  line_rate(env);
+  const uint64_t packets = (full_cycles + 3 * beats) / beats + 2;
+  for (uint64_t i = 0; i < packets; i++) {
+    Key key = env.random_key(0x00ffffffu, 0x0a000000u);
+    key.frag = false;
+    env.send(env.packet(env.normal(key), length, uint8_t(env.rng.range(0, 3)), env.rng.chance(0.8)));
+  }
+  env.start_stats();
+  env.wait_until([&] { return env.stats.out_beats >= beats; }, 20 * beats, "the first packet out");
+  env.start_stats();
+  const uint64_t full_from = env.cycle;
+  env.run(full_cycles);
+  printf("power-window full %llu %llu\n", static_cast<unsigned long long>(full_from),
+         static_cast<unsigned long long>(env.cycle));
+  const Stats& s = env.stats;
+  if (s.in_beats != full_cycles || s.out_beats != full_cycles || s.clk_en != full_cycles)
+    env.error("the full-rate window of %llu cycles took %llu beats in and %llu out with the clock on for %llu",
+              static_cast<unsigned long long>(full_cycles), static_cast<unsigned long long>(s.in_beats),
+              static_cast<unsigned long long>(s.out_beats), static_cast<unsigned long long>(s.clk_en));
+
+  env.drain();
+  if (env.forwarded() != packets || env.dropped())
+    env.error("%llu of %llu packets forwarded, %llu dropped", static_cast<unsigned long long>(env.forwarded()),
+              static_cast<unsigned long long>(packets), static_cast<unsigned long long>(env.dropped()));
+  if (read_counter(env, kHitPrefix) != packets) env.error("HIT_PREFIX does not count every packet");
+  env.check_counters();
+}
+
 }  // namespace
 
 const TestTable& test_table() {
@@ -1270,6 +1327,7 @@ const TestTable& test_table() {
       {"random", test_random},
       {"wake", test_wake},
       {"clock_fraction", test_clock_fraction},
+      {"power", test_power},
   };
   return table;
 }

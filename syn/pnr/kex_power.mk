@@ -53,7 +53,7 @@ KEX_PWR_ICARUS = iverilog -g2012 -gno-specify $(3) -s al_kex_power_tb -o $(1) \
 .PHONY: kex-pnr-power kex-pwr-check
 
 kex-pnr-power: $(foreach w,$(KEX_PWR_WINDOWS),$(KEX_PWR_OUT)/$(w).txt)
-	sh syn/pnr/kex_power_report.sh $(KEX_PWR_OUT) "$(KEX_PWR_WINDOWS)" $(KEX_PWR_MIN_ANNOTATED) \
+	sh syn/pnr/block_power_report.sh al_kex $(KEX_PWR_OUT) "$(KEX_PWR_WINDOWS)" $(KEX_PWR_MIN_ANNOTATED) \
 	  $(KEX_PWR_STAGE) $(KEX_PWR_LAYOUT)
 
 kex-pwr-check:
@@ -67,8 +67,8 @@ kex-pwr-check:
 	mkdir -p $(KEX_PWR_OUT)
 
 $(KEX_PWR_OUT)/$(KEX_PWR_STAGE).v: kex-pwr-check
-	@KPW_LIBS="$(KEX_PWR_LIBS)" KPW_ODB=$(KEX_PWR_RESULTS)/$(KEX_PWR_STAGE).odb KPW_WRITE_NETLIST=$@ \
-	  openroad -threads 1 -no_splash -exit syn/pnr/kex_power.tcl > $(KEX_PWR_OUT)/netlist.log 2>&1 || \
+	@BLOCK_PWR_LIBS="$(KEX_PWR_LIBS)" BLOCK_PWR_ODB=$(KEX_PWR_RESULTS)/$(KEX_PWR_STAGE).odb BLOCK_PWR_WRITE_NETLIST=$@ \
+	  openroad -threads 1 -no_splash -exit syn/pnr/block_power.tcl > $(KEX_PWR_OUT)/netlist.log 2>&1 || \
 	  { tail -n 20 $(KEX_PWR_OUT)/netlist.log; exit 1; }
 
 $(KEX_PWR_OUT)/sg13g2_udp_init%.v: kex-pwr-check
@@ -110,16 +110,16 @@ $(KEX_PWR_OUT)/%.txt: $(KEX_PWR_OUT)/gate.vvp $(KEX_PWR_OUT)/rtl.vvp
 	cmp -s $$d/rtl.sorted $$d/gate.sorted || \
 	  { echo "FAIL kex-pnr-power: $$w: RAM traces of the RTL and the netlist differ"; \
 	    diff $$d/rtl.sorted $$d/gate.sorted | head -n 10; exit 1; }; \
-	echo "ram_accesses $$(wc -l < $$d/gate.sorted)" >> $$d.steps; \
+	echo "check ram_accesses $$(wc -l < $$d/gate.sorted)" >> $$d.steps; \
 	sed -n -e '/^\$$enddefinitions/q' -e 's/^\$$var reg 1 \([^ ]*\) notifier \$$end$$/x\1/p' \
 	  $$d/$$w.vcd > $$d/notifiers; \
 	if grep -E '^([xz]|b[01]*[xz])' $$d/$$w.vcd | grep -qvxF -f $$d/notifiers; then \
 	  echo "FAIL kex-pnr-power: $$w: unknown value in the VCD"; exit 1; fi; \
 	start=$$(date +%s); \
-	KPW_LIBS="$(KEX_PWR_LIBS)" KPW_ODB=$(KEX_PWR_RESULTS)/$(KEX_PWR_STAGE).odb \
-	  KPW_SDC=$(KEX_PWR_RESULTS)/$(KEX_PWR_STAGE).sdc KPW_PARASITICS=$(KEX_PWR_PARASITICS) \
-	  KPW_VCD=$$d/$$w.vcd KPW_SCOPE=al_kex_power_tb/u_dut KPW_OUT=$(KEX_PWR_OUT)/$$w \
-	  openroad -threads 1 -no_splash -exit syn/pnr/kex_power.tcl > $$d/sta.log 2>&1 || \
+	BLOCK_PWR_LIBS="$(KEX_PWR_LIBS)" BLOCK_PWR_ODB=$(KEX_PWR_RESULTS)/$(KEX_PWR_STAGE).odb \
+	  BLOCK_PWR_SDC=$(KEX_PWR_RESULTS)/$(KEX_PWR_STAGE).sdc BLOCK_PWR_PARASITICS=$(KEX_PWR_PARASITICS) \
+	  BLOCK_PWR_VCD=$$d/$$w.vcd BLOCK_PWR_SCOPE=al_kex_power_tb/u_dut BLOCK_PWR_OUT=$(KEX_PWR_OUT)/$$w \
+	  openroad -threads 1 -no_splash -exit syn/pnr/block_power.tcl > $$d/sta.log 2>&1 || \
 	  { tail -n 20 $$d/sta.log; exit 1; }; \
 	echo "wall $$w sta $$(( $$(date +%s) - start ))" >> $$d.steps; \
 	echo "kex-pnr-power: $$w done, report_power in $(KEX_PWR_OUT)/$$w.rpt"

@@ -1,34 +1,33 @@
-# Power of al_kex at the typical corner over one window, from one gate-level VCD
-foreach name {KPW_LIBS KPW_ODB} {
-  if {![info exists ::env($name)] || $::env($name) eq ""} {
-    puts "kex power: $name is not set"
-    exit 1
+# Power of one laid-out block at the typical corner over one window, from one gate-level VCD
+proc need {names} {
+  foreach name $names {
+    if {![info exists ::env($name)] || $::env($name) eq ""} {
+      puts "block power: $name is not set"
+      exit 1
+    }
   }
 }
 
-foreach lib $::env(KPW_LIBS) {
+need {BLOCK_PWR_LIBS BLOCK_PWR_ODB}
+
+foreach lib $::env(BLOCK_PWR_LIBS) {
   read_liberty $lib
 }
-read_db $::env(KPW_ODB)
+read_db $::env(BLOCK_PWR_ODB)
 
 # Netlist of a stage without one, for the replay
-if {[info exists ::env(KPW_WRITE_NETLIST)]} {
-  write_verilog $::env(KPW_WRITE_NETLIST)
+if {[info exists ::env(BLOCK_PWR_WRITE_NETLIST)]} {
+  write_verilog $::env(BLOCK_PWR_WRITE_NETLIST)
   exit 0
 }
 
-foreach name {KPW_SDC KPW_PARASITICS KPW_VCD KPW_SCOPE KPW_OUT} {
-  if {![info exists ::env($name)] || $::env($name) eq ""} {
-    puts "kex power: $name is not set"
-    exit 1
-  }
-}
-set out $::env(KPW_OUT)
+need {BLOCK_PWR_SDC BLOCK_PWR_PARASITICS BLOCK_PWR_VCD BLOCK_PWR_SCOPE BLOCK_PWR_OUT}
+set out $::env(BLOCK_PWR_OUT)
 
 # Extracted parasitics after routing, the platform's wire RC on the
 # placement before it, or none before placement
-read_sdc $::env(KPW_SDC)
-set parasitics $::env(KPW_PARASITICS)
+read_sdc $::env(BLOCK_PWR_SDC)
+set parasitics $::env(BLOCK_PWR_PARASITICS)
 if {$parasitics eq "placement"} {
   source $::env(FLOW_HOME)/platforms/ihp-sg13g2/setRC.tcl
   estimate_parasitics -placement
@@ -39,7 +38,7 @@ if {$parasitics eq "placement"} {
 set_propagated_clock [all_clocks]
 
 # Activity, and how much of the netlist it reached
-read_vcd -scope $::env(KPW_SCOPE) $::env(KPW_VCD)
+read_vcd -scope $::env(BLOCK_PWR_SCOPE) $::env(BLOCK_PWR_VCD)
 report_activity_annotation > $out.annotation
 set annotated -1
 set unannotated -1
