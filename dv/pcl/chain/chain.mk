@@ -14,7 +14,10 @@ SEED ?= 7
 CHAIN_TESTS := pcl_chain_fragment_entry pcl_chain_no_fragment_entry
 
 # Both blocks from their file lists, every bound checker
-CHAIN_RTL = $(sort $(addprefix $(CHAIN_ROOT)/,$(shell cat $(CHAIN_ROOT)/rtl/all.f $(CHAIN_ROOT)/rtl/pcl.f)))
+# The unit file lists of al_top and al_pcl, read directly so that no
+# generated list is needed
+CHAIN_LISTS := common enc gcm frg sad ras dec csr top pcl
+CHAIN_RTL = $(sort $(addprefix $(CHAIN_ROOT)/,$(shell cat $(addprefix $(CHAIN_ROOT)/rtl/,$(addsuffix .f,$(CHAIN_LISTS))))))
 CHAIN_SV := $(sort $(wildcard $(CHAIN_ROOT)/dv/checkers/*.sv) $(wildcard $(CHAIN_ROOT)/dv/tb/*.sv)) \
 	$(CHAIN_DV)/al_pcl_chain_tb.sv
 CHAIN_CPP := $(CHAIN_DV)/pcl_chain.cpp $(CHAIN_ROOT)/dv/tb/tb_env.cpp \
