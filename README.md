@@ -97,13 +97,14 @@ format. The test inputs need Debian's python3-scapy and tshark.
 
 CI runs `.ci/run`, which installs what is missing and then runs
 `make lint elab`, `make formal`, `make mutants`, `make coverage` and
-`make test SEED=7`. It took 40 minutes (146 minutes of CPU time) on 8 cores shared with three layouts.
-`make synth`, `make pnr`, `make gate`, `make netlist` and `make pnr-power` stay out of CI. The block is far
+`make test SEED=7`. It took 27 minutes on 8 cores shared with two layouts.
+`make synth`, `make pnr`, `make gate`, `make netlist`, `make pnr-power`, `make kex-pnr-power` and `make pcl-pnr-power` stay out of CI. The block is far
 past 40,000 cells, so `make pnr` lays out al_frg, al_enc, al_dec, al_sad
 and al_pwr_csr whole, and al_gcm and al_ras through their submodules, each
 run under 40,000 cells. One AES lane stands for all eight, and one combiner
-for both directions (see [doc/layout.rst](doc/layout.rst)). `make synth`
-times the whole block before placement.
+for both directions (see [doc/layout.rst](doc/layout.rst)). al_pcl is
+under 40,000 cells and is laid out whole. `make synth` times the whole
+block before placement.
 
 ## Measured results
 
@@ -121,7 +122,7 @@ in the first column.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, capture flow | 254 passed, 0 failed: eleven unit testbenches (89 tests of the IPsec units, 41 of al_kex), 96 IPsec top-level tests, 23 al_kex top-level tests and 5 capture cases | `make test SEED=7` |
+| Unit and top-level tests, capture flow | 316 passed, 0 failed on commit be01160: thirteen unit testbenches (90 tests of the IPsec units, 41 of al_kex, 32 of al_pcl), 96 IPsec top-level tests, 23 al_kex top-level tests, 27 al_pcl top-level tests with the model self-test, 2 chained al_top and al_pcl tests and 5 capture cases; the al_pcl `power` recording added since passes with the rest of `make -f dv/pcl/pcl.mk pcl-test` (28 passed) | `make test SEED=7` |
 | Replay models | 17,977,042 and 49,649 states, no error | `make model` |
 | Formal proofs | retirement order, both replay properties, page allocator, the two RAM FIFOs (al_fifo_ram with and without its write stage, al_ras_fifo), the constant time of the al_kex sequencer at two widths and the lookup order of al_pcl in six tasks, all fifteen proved by induction | `make formal` |
 | Mutants | 48 of 50 killed (30 rows across the IPsec units, 10 across al_kex, 10 across al_pcl), 2 proved equivalent with eqy | `make mutants` |
