@@ -214,8 +214,9 @@ al_pcl
        cells) got through clock tree synthesis with +0.30 ns setup and
        global routing with +0.20 ns setup and one hold violation left, on a
        3,871 um square die at 35% utilization, which the 25 SRAM macros
-       set. Detailed routing had not finished, so al_pcl has no routed
-       figure and no DRC result, and the routed power of an idle
+       set. It was stopped in its first detailed-routing pass (5,937
+       violations at 30% of the pass), so al_pcl has no routed figure and
+       no DRC result, and the routed power of an idle
        classifier and one at full rate is not measured.
    * - Verdict queue of 32 entries
      - The verdict queue never holds more than 22 verdicts, which its bound

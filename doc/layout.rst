@@ -307,8 +307,8 @@ to end within the time the machine had. al_dec got through global routing
 with +0.07 ns setup and no hold violation, and was stopped in the pin
 access of detailed routing to free its place for the al_pcl layout.
 The AES lane (al_gcm_lane) got through global routing with +0.11 ns
-setup, and detailed routing started with 15,894 violations and had 10,190
-after its second pass, about two hours in. The first layout of al_pcl is
+setup, and detailed routing started with 15,894 violations and had 9,437
+after its third pass, about three hours in, when it was stopped. The first layout of al_pcl is
 described in :doc:`known_issues`.
 None of the submodule runs of al_gcm other than the lane, and none
 of al_ras, has been started.

@@ -131,7 +131,7 @@ in the first column.
 | Worst setup slack at 80 MHz of the whole block before placement | +2.84 ns slow, +5.75 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
 | Worst setup slack at 80 MHz, slow corner, units placed alone | al_enc +1.44 ns, al_gcm +0.02 ns, al_sad +0.67 ns and al_dec +0.07 ns and al_pwr_csr +0.49 ns, with registered unit boundaries, APB completion from flops and no path from an input to an output in any unit; al_ras -0.36 ns register to register through the context CAM compare, with every macro output landed in a plain register (see the known issues) | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
 | Layout of al_frg, whole unit | 7,591 cells on a 638 x 638 um die, 7,784 of 7,784 nets routed, 0 DRC violations, setup +1.34 ns slow and +1.89 ns fast, hold +0.09 ns slow and +0.11 ns fast | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
-| Layouts of the other units | not finished: on the current RTL of al_enc and al_dec, both through global routing and its repair without the router crash (+0.04 ns and +0.07 ns setup) and stopped in detailed routing; the AES lane on the current RTL through global routing (+0.11 ns setup) and in detailed routing with 10,190 violations left after two passes; on earlier RTL, al_sad through global routing with -0.06 ns at the `sad_h_key` port and al_pwr_csr through clock tree synthesis; the other al_gcm and al_ras submodules not run (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
+| Layouts of the other units | not finished: on the current RTL of al_enc and al_dec, both through global routing and its repair without the router crash (+0.04 ns and +0.07 ns setup) and stopped in detailed routing; the AES lane on the current RTL through global routing (+0.11 ns setup) and in detailed routing with 9,437 violations left after three passes; on earlier RTL, al_sad through global routing with -0.06 ns at the `sad_h_key` port and al_pwr_csr through clock tree synthesis; the other al_gcm and al_ras submodules not run (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
 | Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists, al_dec synthesized netlist | `make gate GATE_TOP=al_frg` |
 | A top-level test on the al_top netlist from unknown state | `smoke` (8,087 cycles) and `registers` (8,124 cycles) match the RTL on every control output in every cycle and on every data byte that `tkeep` marks, on the netlist with the registered unit boundaries and the al_ras changes | `make gate GATE_TOP=al_top` |
 
@@ -245,7 +245,7 @@ al_top and al_pcl test of `make -f dv/pcl/chain/chain.mk pcl-chain-test`),
 | Any 256 prefixes fit | 256 prefixes of 29 to 32 bits under distinct top bytes, which take every node of levels 1 to 6, placed and looked up, and every node free again after their deletes | `make test` (pcl `prefixes_256`) |
 | Ordering of keys and table tokens | a key issued after a write or configuration token sees it at every stage and one issued before does not, verdicts in key order, proved by induction at 4 rows, 4 nodes and 4 rules | `make formal` (`pcl_order`) |
 | Synthesis and timing before placement | 22,144 cells (0.52 mm2) and 25 SRAM macros (4.61 mm2); worst setup slack +3.15 ns slow and +6.26 ns fast; no input-to-output path | `make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f` |
-| Layout at 80 MHz | not finished: through clock tree synthesis (+0.30 ns setup) and global routing (+0.20 ns setup, one hold violation left) on a 3,871 um square die at 35% utilization, detailed routing not finished | `make pnr PNR_TOP=al_pcl PNR_FILES=rtl/pcl.f` |
+| Layout at 80 MHz | not finished: through clock tree synthesis (+0.30 ns setup) and global routing (+0.20 ns setup, one hold violation left) on a 3,871 um square die at 35% utilization, in its first detailed-routing pass (5,937 violations at 30% of it) when stopped | `make pnr PNR_TOP=al_pcl PNR_FILES=rtl/pcl.f` |
 | Routed power, idle and at full rate | not measured on a routed layout; after clock tree synthesis with wires estimated, typical corner: idle 6.289 mW (clock network 33%), full rate with 1,500-byte packets through a prefix rule 58.066 mW (25%) | `make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts` |
 
 ## Known issues
