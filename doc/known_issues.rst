@@ -16,16 +16,17 @@ Features not built yet
      - Reason and state
    * - ``make pnr`` for most units
      - Only al_frg has a finished layout (``make pnr PNR_TOP=al_frg
-       PNR_FILES=rtl/frg.f``). The AES lane run got through global
-       routing with +0.10 ns setup and +0.08 ns hold, and detailed routing
-       reached no violation after seven iterations and about two and a
-       half hours, but its reroute after one antenna diode had not ended. al_sad got through global routing and its repair with
-       -0.06 ns setup at the ``sad_h_key`` port, under 3.24 ns of gated
-       clock insertion delay and the 5 ns output budget. al_pwr_csr got
-       through clock tree synthesis with +0.19 ns setup. al_enc, al_dec, the other al_gcm submodules and the
-       al_ras submodules have not been run on the current RTL. The global
-       router crash (GRT-0183) is avoided by routing signals up to
-       TopMetal1, which held on al_sad (see :doc:`layout`).
+       PNR_FILES=rtl/frg.f``). On RTL 16b86f1 the AES lane got through
+       global routing with +0.11 ns setup and had 9,437 detailed-routing
+       violations after three passes when it was stopped (an earlier run
+       reached none after seven passes, about two and a half hours, but
+       its antenna reroute did not end). al_enc and al_dec got through
+       global routing and its repair without the GRT-0183 crash, at
+       +0.04 ns and +0.07 ns setup, and were stopped in detailed routing.
+       On earlier RTL al_sad got through global routing with -0.06 ns at
+       the ``sad_h_key`` port and al_pwr_csr through clock tree synthesis.
+       The other al_gcm submodules and the al_ras submodules have not been
+       run (see :doc:`layout`).
    * - Routed power of the whole block
      - ``make pnr-power`` measures units with a routed layout only, and
        none of this revision has one, so no whole-block figure exists. The
