@@ -30,6 +30,7 @@ foreach lef [glob $pdk/sg13g2_sram/lef/RM_IHPSG13_*.lef] {
 }
 read_verilog $out/netlist.v
 link_design $top
+set sta_recovery_removal_checks_enabled 1
 read_sdc syn/al_top.sdc
 source $platform/setRC.tcl
 set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
@@ -140,18 +141,29 @@ repair_timing -setup -skip_pin_swap -skip_gate_cloning -repair_tns 100
 detailed_placement -max_displacement {2000 400}
 estimate_parasitics -placement
 
-# Reports, with hold on the ideal clock and before any hold buffer, because
-# hold repair needs the clock tree and belongs to make pnr
+# Reports, with hold and removal on the ideal clock and before any hold
+# buffer, because hold repair needs the clock tree and belongs to make pnr
 write_db $out/placed.odb
 report_checks -path_delay max -scenes slow -group_path_count 5 -fields {fanout} -format full > $out/placed_setup_slow.rpt
 report_checks -path_delay max -scenes fast -group_path_count 1 -fields {fanout} -format full > $out/placed_setup_fast.rpt
 report_checks -path_delay min -scenes fast -group_path_count 5 -fields {fanout} -format full > $out/placed_hold_fast.rpt
+set clock_groups [lsearch -all -inline -not -regexp [sta::path_group_names] {^(asynchronous|unconstrained)$}]
+proc worst_slack {scene delay groups} {
+  set paths [find_timing_paths -path_delay $delay -scenes $scene -path_group $groups -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return "none"
+  }
+  return [format %.3f [expr {1e9 * [[lindex $paths 0] slack]}]]
+}
 set report [open $out/placed_timing.rpt w]
-puts $report "setup_slack_slow_ns [format %.3f [expr {1e9 * [sta::worst_slack_scene slow max]}]]"
-puts $report "setup_slack_fast_ns [format %.3f [expr {1e9 * [sta::worst_slack_scene fast max]}]]"
-puts $report "hold_slack_slow_ns [format %.3f [expr {1e9 * [sta::worst_slack_scene slow min]}]]"
-puts $report "hold_slack_fast_ns [format %.3f [expr {1e9 * [sta::worst_slack_scene fast min]}]]"
-set paths [find_timing_paths -from [all_registers] -to [all_registers] -path_delay max -scenes slow]
+foreach {key delay groups} [list setup max $clock_groups hold min $clock_groups \
+  recovery max asynchronous removal min asynchronous] {
+  foreach scene {slow fast} {
+    puts $report "${key}_slack_${scene}_ns [worst_slack $scene $delay $groups]"
+  }
+}
+set paths [find_timing_paths -from [all_registers] -to [all_registers] -path_delay max -scenes slow \
+  -path_group $clock_groups -sort_by_slack]
 if {[llength $paths] > 0} {
   puts $report "setup_slack_slow_reg_to_reg_ns [format %.3f [expr {1e9 * [[lindex $paths 0] slack]}]]"
 }

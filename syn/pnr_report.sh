@@ -7,7 +7,8 @@ summary=$(ls "$dir"/reports/ihp-sg13g2/*/base/pnr_summary.txt 2>/dev/null | head
 cat "$dir/wall.txt" "$summary" > "$dir/pnr.rpt"
 
 for key in wall_min cells macros cell_area_um2 macro_area_um2 die_um nets routed_nets drc \
-  setup_slow_ns hold_slow_ns setup_fast_ns hold_fast_ns; do
+  setup_slow_ns hold_slow_ns recovery_slow_ns removal_slow_ns \
+  setup_fast_ns hold_fast_ns recovery_fast_ns removal_fast_ns; do
   grep -q "^$key -\{0,1\}[0-9]" "$dir/pnr.rpt" || { echo "pnr report: missing $key"; exit 1; }
 done
 cat "$dir/pnr.rpt"

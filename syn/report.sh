@@ -44,7 +44,8 @@ fi
 if [ -f "$dir/placed.rpt" ]; then
   [ -s "$dir/placed_timing.rpt" ] || { echo "synth report: no placed_timing.rpt"; exit 1; }
   cat "$dir/placed.rpt" "$dir/placed_timing.rpt"
-  awk '$1 ~ /^setup/ && $2 < 0 { print "synth: negative placed " $1; bad = 1 } END { exit bad }' \
+  awk '$1 ~ /^(setup|recovery)/ && $2 !~ /^-?[0-9]+\.[0-9]+$/ { print "synth report: no figure for " $1; bad = 1 }
+    $1 ~ /^(setup|recovery)/ && $2 < 0 { print "synth: negative placed " $1; bad = 1 } END { exit bad }' \
     "$dir/placed_timing.rpt" || status=1
 fi
 exit ${status:-0}

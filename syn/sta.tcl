@@ -28,7 +28,8 @@ read_sdc syn/al_top.sdc
 
 # Data pins only. The synchronized reset reaches every flop as one unbuffered
 # net before placement, so its recovery and removal checks would only show the
-# missing buffer tree. make pnr times them after the reset is buffered.
+# missing buffer tree. The placed run (SYN_PLACE=1) and make pnr time them
+# after the reset is buffered.
 set sta_recovery_removal_checks_enabled 0
 
 # Units of al_top by instance, or the one unit given

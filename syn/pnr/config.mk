@@ -41,10 +41,14 @@ export MAX_ROUTING_LAYER = TopMetal1
 # Decap cells break rule M1.b of the PDK's own DRC deck, so fill with fill cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
-# Hold margin on top of the SDC's 0.05 ns hold uncertainty, to cover the step
-# from estimated to extracted parasitics. Keep the sum small: at 0.3 ns nearly
-# every flop of al_frg needed a hold buffer and repair hit its buffer limit.
-export HOLD_SLACK_MARGIN = 0.05
+# Timing setup of every stage: recovery and removal checks on, and a higher
+# limit on the buffers that repair may add (HOLD_BUFFER_PERCENT of the cells)
+export PLATFORM_TCL = $(REPO)/syn/pnr/stage.tcl
+export HOLD_BUFFER_PERCENT ?= 50
+
+# Repair aims 0.1 ns above the SDC's hold figures, because repair sees
+# parasitics estimated from the global routes and sign-off the extracted ones
+export HOLD_SLACK_MARGIN = 0.1
 
 # The program and constant tables of al_kex are case ROMs, which Yosys infers
 # as read-only memories of up to 11,264 bits. They map to logic, not flops, so

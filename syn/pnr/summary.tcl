@@ -52,10 +52,21 @@ foreach line [split [read $drc_file] "\n"] {
 }
 close $drc_file
 
+# Worst slack of the clocked checks, or of recovery and removal alone
+set clock_groups [lsearch -all -inline -not -regexp [sta::path_group_names] {^(asynchronous|unconstrained)$}]
+proc worst_slack {scene delay groups} {
+  set paths [find_timing_paths -path_delay $delay -scenes $scene -path_group $groups -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return "none"
+  }
+  return [format %.3f [expr {1e9 * [[lindex $paths 0] slack]}]]
+}
+
 # Worst paths for a failing run
 set paths $::env(REPORTS_DIR)/pnr_paths.rpt
 report_checks -path_delay max -scenes slow -group_path_count 5 -fields {fanout} > $paths
 report_checks -path_delay min -scenes fast -group_path_count 5 -fields {fanout} >> $paths
+report_checks -path_delay min -scenes slow -path_group asynchronous -fields {fanout} >> $paths
 
 set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
 puts $summary "cells $cells"
@@ -67,7 +78,9 @@ puts $summary "nets $nets"
 puts $summary "routed_nets $routed"
 puts $summary "drc $drc"
 foreach scene {slow fast} {
-  puts $summary "setup_${scene}_ns [format %.3f [expr {1e9 * [sta::worst_slack_scene $scene max]}]]"
-  puts $summary "hold_${scene}_ns [format %.3f [expr {1e9 * [sta::worst_slack_scene $scene min]}]]"
+  foreach {key delay groups} [list setup max $clock_groups hold min $clock_groups \
+    recovery max asynchronous removal min asynchronous] {
+    puts $summary "${key}_${scene}_ns [worst_slack $scene $delay $groups]"
+  }
 }
 close $summary
