@@ -48,7 +48,7 @@ Missed targets
 
 Timing at 80 MHz was worked on twice, first by placing every unit alone
 and fixing its worst paths, then with the fixes of the RTL review. The best
-figures are below, all from a unit placed alone by ``make synth
+timing figures are below, from a unit placed alone by ``make synth
 SYN_PLACE=1`` at the slow corner with the block's 5 ns port budgets.
 al_pwr_csr meets 80 MHz placed alone, with +0.49 ns at the slow corner
 and +3.06 ns register to register (``make synth SYN_PLACE=1
@@ -61,6 +61,18 @@ from flops and ``make ports`` finds no path from an input to an output.
 
    * - Item
      - Best figure and reason
+   * - Reassembly of 64 jumbo datagrams in random order
+     - Each 9,198-byte datagram fragmented at MTU 1500 takes 37 of the 512
+       pages, so 64 open at once would need 2,368. Under a full random
+       order of their fragments the buffer runs out, open datagrams are
+       evicted, and not every complete datagram is delivered. The best
+       figure is that of ``ras_exhaust`` (``make test``): with 40 short
+       datagrams among the fragments and 1% loss, 41 datagrams are
+       delivered, 351 fragments evicted and 85 timed out, the counters
+       balance and all 512 pages are usable after one timeout. With at
+       most eight datagrams open at once (``ras_64``) every complete
+       datagram is delivered. The 128 KB buffer is part of the
+       requirement, so the target cannot be met as written.
    * - al_ras setup
      - -0.36 ns register to register (``make synth SYN_PLACE=1 SYN_TOP=al_ras
        SYN_FILES=rtl/ras.f``), from the read pointer of the parser's
