@@ -114,6 +114,7 @@ module al_pcl (
   wire [PCL_LOC_W-1:0] iss_loc;
   wire [PCL_TOK_DATA_W-1:0] iss_data;
   wire iss_addr_sel;
+  wire iss_busy;
 
   // Exact table
   wire exa_hit;
@@ -191,6 +192,7 @@ module al_pcl (
       .out_evt_bytes    (out_evt_bytes),
       .par_busy         (par_busy),
       .fifo_busy        (fifo_busy),
+      .iss_busy         (iss_busy),
       .exa_busy         (exa_busy),
       .tri_busy         (tri_busy),
       .rul_busy         (rul_busy),
@@ -283,7 +285,8 @@ module al_pcl (
       .iss_prot     (iss_prot),
       .iss_loc      (iss_loc),
       .iss_data     (iss_data),
-      .iss_addr_sel (iss_addr_sel)
+      .iss_addr_sel (iss_addr_sel),
+      .iss_busy     (iss_busy)
   );
 
   al_pcl_exact u_exact (

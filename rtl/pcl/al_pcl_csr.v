@@ -45,6 +45,7 @@ module al_pcl_csr (
     out_evt_bytes,
     par_busy,
     fifo_busy,
+    iss_busy,
     exa_busy,
     tri_busy,
     rul_busy,
@@ -126,6 +127,7 @@ module al_pcl_csr (
   input wire [EVT_BYTES_W-1:0] out_evt_bytes;
   input wire par_busy;
   input wire fifo_busy;
+  input wire iss_busy;
   input wire exa_busy;
   input wire tri_busy;
   input wire rul_busy;
@@ -495,7 +497,7 @@ module al_pcl_csr (
   // Each term asks for an edge at the end of the next cycle. A CMD write
   // counts from its access phase, so its first token finds the clock running.
   wire activity = s_axis_tvalid || cmd_start || cmd_busy || cmd_init || par_busy || fifo_busy ||
-      exa_busy || tri_busy || rul_busy || out_busy;
+      iss_busy || exa_busy || tri_busy || rul_busy || out_busy;
 
   // The idle count is compared with HYST as it is now, so a HYST write
   // applies to a hysteresis already running.

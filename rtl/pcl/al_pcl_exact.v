@@ -285,8 +285,8 @@ module al_pcl_exact (
     end
   end
 
-  // The issue register itself is counted by the rule stage, so exa_busy
-  // starts one cycle after issue and stays off every input port
+  // The issue register counts in iss_busy, so exa_busy starts one cycle
+  // after issue and stays off every input port
   assign exa_busy = |ram_cs_q || |key_line_q || |probe_line_q || |read_line_q || exa_ret_valid;
 
 endmodule

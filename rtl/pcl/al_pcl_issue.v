@@ -24,7 +24,8 @@ module al_pcl_issue (
     iss_prot,
     iss_loc,
     iss_data,
-    iss_addr_sel
+    iss_addr_sel,
+    iss_busy
 );
 
   `include "al_pcl_defs.vh"
@@ -48,6 +49,7 @@ module al_pcl_issue (
   output reg [PCL_LOC_W-1:0] iss_loc;
   output reg [PCL_TOK_DATA_W-1:0] iss_data;
   output reg iss_addr_sel;
+  output wire iss_busy;
 
   wire tok_take = csr_tok_valid && !par_key_valid;
   wire [PCL_KEY_W-1:0] tok_key = csr_tok_data[PCL_XENT_KEY_LSB+:PCL_KEY_W];
@@ -95,5 +97,11 @@ module al_pcl_issue (
       iss_data <= csr_tok_data;
     end
   end
+
+  // Slot held, for the clock enable
+  // A write command is done as soon as its token is taken, so nothing else
+  // keeps the clock running while the token sits here. The flag comes from
+  // iss_kind alone to keep it off every input port.
+  assign iss_busy = iss_kind != PCL_KIND_NONE;
 
 endmodule

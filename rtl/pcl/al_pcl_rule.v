@@ -294,8 +294,8 @@ module al_pcl_rule (
   end
 
   // Busy from the ring to the verdict. We leave the issue register out so
-  // that no path runs from iss_kind to rul_busy. Its slot is covered by the
-  // packet FIFO for a key and by the running command for a token.
+  // that no path runs from iss_kind to rul_busy. al_pcl_issue counts its
+  // own slot in iss_busy.
   assign rul_busy = |ring_busy || side_kind_q != PCL_KIND_NONE || ram_we_q ||
       key_s1 || key_s2 || key_s3 || read_s1 || read_s2 || read_s3 || rul_vd_valid ||
       rul_ret_valid;

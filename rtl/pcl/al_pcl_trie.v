@@ -200,7 +200,7 @@ module al_pcl_trie (
     end
   end
 
-  // Flops only, because the issue register already counts in rul_busy
+  // Flops only, because the issue register counts in iss_busy
   assign tri_busy = |level_busy || slot_out_q;
 
 endmodule
