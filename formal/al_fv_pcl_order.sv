@@ -108,7 +108,8 @@ module al_fv_pcl_order (
       .iss_prot     (iss_prot),
       .iss_loc      (iss_loc),
       .iss_data     (iss_data),
-      .iss_addr_sel (iss_addr_sel)
+      .iss_addr_sel (iss_addr_sel),
+      .iss_busy     ()
   );
 
   al_pcl_exact #(
