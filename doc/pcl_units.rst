@@ -105,6 +105,7 @@ iss_prot            1                       out
 iss_loc             PCL_LOC_W               out
 iss_data            PCL_TOK_DATA_W          out
 iss_addr_sel        1                       out the current ADDR_SEL
+iss_busy            1                       out the issue register holds a key or token
 =================== ======================= === =====================================================
 
 A key always takes the slot. A token is taken only in a cycle without a
@@ -236,6 +237,7 @@ tri_ret_*           as above                in
 rul_ret_*           as above                in
 out_evt_*           as above                in
 par_busy            1                       in  activity for the clock enable
+iss_busy            1                       in
 fifo_busy           1                       in  the packet FIFO is not empty
 exa_busy, tri_busy  1                       in
 rul_busy, out_busy  1                       in
