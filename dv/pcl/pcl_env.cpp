@@ -157,6 +157,7 @@ bool Env::m_valid() const { return top_->m_axis_tvalid; }
 
 void Env::clock_probe(bool enabled) {
   if (clk_en_now && !enabled) clk_en_fell = cycle;
+  if (!clk_en_now && enabled) clk_en_rises++;
   clk_en_now = enabled;
   if (enabled) stats.clk_en++;
 }

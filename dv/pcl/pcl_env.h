@@ -166,6 +166,7 @@ class Env {
   void start_stats();
   bool clk_en_now = false;
   uint64_t clk_en_fell = 0;  // last cycle the enable went low
+  uint64_t clk_en_rises = 0;
   void clock_probe(bool enabled);
 
  private:

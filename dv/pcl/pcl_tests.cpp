@@ -1297,6 +1297,101 @@ void test_power(Env& env) {
   env.check_counters();
 }
 
+// Table writes at a stopped clock with HYST 0
+
+// Stage the command, let the datapath clock stop, write CMD and poll STATUS
+// back to back until the command is done and the clock has stopped again.
+// The clock runs until the write has been made, so it must start once and
+// stop once.
+void write_at_stopped_clock(Env& env, const Command& c, int offset) {
+  const auto keys = c.key.regs();
+  if (c.code == kXWrite)
+    for (int i = 0; i < 4; i++) env.write(uint16_t(reg::kKey0 + 4 * i), keys[size_t(i)]);
+  if (c.code != kConfig) env.write(reg::kLoc, c.loc);
+  env.write(reg::kData, c.data);
+
+  const uint64_t stop_limit = env.cycle + 400;
+  while ((env.read(reg::kStatus) & reg::kStatusClkOn) || env.clk_en_now)
+    if (env.cycle > stop_limit) env.fatal("the datapath clock did not stop before %s", command_name(c.code));
+  env.run(uint64_t(env.rng.range(0, 20)));
+  if (env.clk_en_now) env.fatal("test error: the datapath clock woke before %s", command_name(c.code));
+
+  const uint64_t rises = env.clk_en_rises;
+  const uint64_t access = env.cycle + 1;
+  env.write(reg::kCmd, c.code);
+  env.run(uint64_t(offset));
+  std::string seen;
+  int after = 0;
+  while (after < 8) {
+    const uint32_t status = env.read(reg::kStatus);
+    seen += (status & reg::kStatusClkOn) ? '1' : '0';
+    if (!(status & (reg::kStatusBusy | reg::kStatusClkOn))) after++;
+    if (env.cycle > access + 80) env.fatal("%s did not finish with the clock stopped", command_name(c.code));
+  }
+
+  const size_t on = seen.find('1');
+  const size_t off = on == std::string::npos ? on : seen.find('0', on);
+  if (off != std::string::npos && seen.find('1', off) != std::string::npos)
+    env.error("%s at LOC 0x%08x issued at a stopped clock: STATUS.CLK_ON read %s every 2 cycles from cycle %llu",
+              command_name(c.code), c.loc, seen.c_str(), static_cast<unsigned long long>(access + 1 + uint64_t(offset)));
+  if (env.clk_en_rises - rises != 1)
+    env.error("%s at LOC 0x%08x issued at a stopped clock: csr_clk_en rose %llu times, expected once",
+              command_name(c.code), c.loc, static_cast<unsigned long long>(env.clk_en_rises - rises));
+}
+
+void test_hyst0_writes(Env& env) {
+  env.bring_up();
+  env.write(reg::kHyst, 0);
+  std::set<int> prefixed;
+  int offset = 0;
+  for (int round = 0; round < 3; round++) {
+    const int rule = env.rng.range(0, kRules - 1);
+    int index;
+    do index = env.rng.range(0, 255);
+    while (prefixed.count(index));
+    prefixed.insert(index);
+    const int level = env.rng.range(1, 6);
+    const int node_entry = env.rng.range(0, kNodes * 16 - 1);
+    const uint32_t deep = trie_word(true, uint16_t(env.rng.range(0, kRules - 1)), level < 6 && env.rng.chance(0.5),
+                                    uint8_t(env.rng.next()));
+    Command exact = env.simple(kXWrite, 0, kExactValid | uint32_t(rule));
+    const int bank = env.rng.range(0, 1), way = env.rng.range(0, 1), row = env.rng.range(0, kRows - 1);
+    exact.loc = loc_exact(bank, way, row);
+    exact.key = key_on_row(env, bank, unsigned(row));
+
+    // Each write at a stopped clock
+    write_at_stopped_clock(env, env.simple(kRWrite, uint32_t(rule), rule_word(env.rng.chance(0.75), uint8_t(env.rng.next()))),
+                           offset++ & 1);
+    env.model.open_group();
+    write_at_stopped_clock(env, env.twrite(0, index, trie_word(true, uint16_t(rule), false, 0)), offset++ & 1);
+    env.model.add_prefix(uint32_t(index) << 24, 8, uint16_t(rule));
+    env.model.close_group();
+    env.process_pending();
+    write_at_stopped_clock(env, env.twrite(level, node_entry, deep), offset++ & 1);
+    write_at_stopped_clock(env, exact, offset++ & 1);
+    write_at_stopped_clock(env, env.simple(kConfig, 0, rule_word(env.rng.chance(0.5), uint8_t(env.rng.next()))),
+                           offset++ & 1);
+
+    // Read back
+    env.execute(env.simple(kRRead, uint32_t(rule)));
+    env.execute(env.simple(kTRead, loc_trie(0, index)));
+    env.execute(env.simple(kTRead, loc_trie(level, node_entry)));
+    env.execute(env.simple(kXRead, exact.loc));
+    env.read(reg::kDefaultRule);
+
+    // Look up: the prefix, the exact entry and the default rule
+    Key through_prefix = random_flow(env);
+    through_prefix.src = uint32_t(index) << 24 | (through_prefix.src & 0x00ffffffu);
+    Key through_default = random_flow(env);
+    while (prefixed.count(int(through_default.src >> 24))) through_default = random_flow(env);
+    env.send(packet_of(env, through_prefix, 20, 200));
+    env.send(packet_of(env, exact.key, 20, 200));
+    env.send(packet_of(env, through_default, 20, 200));
+    env.drain(100);
+  }
+  env.check_counters();
+}
+
 }  // namespace
 
 const TestTable& test_table() {
@@ -1328,6 +1423,7 @@ const TestTable& test_table() {
       {"wake", test_wake},
       {"clock_fraction", test_clock_fraction},
       {"power", test_power},
+      {"hyst0_writes", test_hyst0_writes},
   };
   return table;
 }
