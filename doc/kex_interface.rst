@@ -196,8 +196,9 @@ STATUS
 
 IRQ_STATUS
   DONE is set in the cycle BUSY falls, for every command whatever its error
-  code. Writing 1 clears it. If a command ends in the cycle of such a write,
-  DONE stays set. ``irq`` is high while IRQ_STATUS.DONE and
+  code. Writing 1 clears it. A write whose access phase is the last cycle
+  with BUSY at 1 leaves DONE set, and one whose access phase is the cycle
+  after it clears DONE. ``irq`` is high while IRQ_STATUS.DONE and
   IRQ_ENABLE.DONE are both 1.
 
 CMD_COUNT and CYCLES

@@ -331,10 +331,12 @@ keeps its key bits, which XREAD then returns.
 For the trie, LOC.INDEX is the entry number 0 to 255 at level 0, and
 node · 16 + nibble at levels 1 to 6. CLEAR empties all 256 level-0 entries
 first, then sets ADDR_SEL to CMD bit 8, then invalidates all 2,048 exact
-entries. Since an exact hit wins, a key issued while CLEAR runs gets either
-its verdict from before CLEAR or the one after it. Levels 1 to 6 and the
-rule table are not touched, because no walk reaches a node once level 0 is
-empty. CONFIG replaces the default rule for every key issued after it.
+entries. CLEAR and the initialization pass write every level-0 entry and
+every exact entry as all zeros. Since an exact hit wins, a key issued while
+CLEAR runs gets either its verdict from before CLEAR or the one after it.
+Levels 1 to 6 and the rule table are not touched, because no walk reaches a
+node once level 0 is empty. CONFIG replaces the default rule for every key
+issued after it.
 
 A command completes with ``pslverr``, and changes nothing at all, when
 
@@ -470,10 +472,15 @@ Reset and initialization
 the internal reset ends at the second rising clock edge after ``rst_n``
 rises. While the internal reset is held, ``s_axis_tready``,
 ``m_axis_tvalid``, ``pready`` and ``irq`` are low. An APB access whose
-setup phase lies in the internal reset completes one cycle after the reset
-ends. Every register returns to its reset value: the default rule discards
-(rule word 0), ADDR_SEL is 0 and the counters are zero. A packet in flight
-when ``rst_n`` falls is lost without being counted.
+setup phase lies in the internal reset is decoded in the first cycle after
+it, so ``pready`` rises at the third rising clock edge after ``rst_n``
+rises and the access completes at the fourth. Every register returns to its
+reset value: the default rule discards (rule word 0), ADDR_SEL is 0 and the
+counters are zero. A packet in flight when ``rst_n`` falls is lost without
+being counted. A reset cuts a packet that is leaving ``m_axis``, with no
+``tlast``, and a sink that is not reset takes the next packet as the rest
+of it. The red out of Alliston-IPsec behaves the same way, so al_pcl behind
+it is reset with the engine.
 
 The tables are SRAM and keep their contents through a reset, so after
 every reset the classifier empties level 0 and the exact table, in that
@@ -513,8 +520,10 @@ Power
 
 The parser, the lookup pipeline, the tables, the FIFO and the output run on
 a clock that the block gates. It runs while a packet is in the block,
-during initialization and while a command runs, and for HYST more cycles
-after the last of these. A ``s_axis_tvalid`` or a CMD write wakes it. While
+during initialization, while a command runs and while a command's token is
+in the lookup pipeline, and for HYST more cycles after the last of these.
+With HYST at 0 and no packet in the block, it runs for at most 25 cycles
+after STATUS.BUSY falls. A ``s_axis_tvalid`` or a CMD write wakes it. While
 it is stopped, ``s_axis_tready`` is low. With HYST at 0 the clock stops in
 the cycle after the block becomes idle. The registers and counters run on
 ``clk`` itself. A table's SRAM is selected only in cycles in which it is
