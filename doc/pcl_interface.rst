@@ -361,7 +361,8 @@ Code Result
 4    DELETED
 5    NOT_FOUND
 ==== ==========
- STATUS.BUSY is 1 from the cycle after the CMD write's access
+
+STATUS.BUSY is 1 from the cycle after the CMD write's access
 phase until the command completes. A command completes within these
 numbers of cycles of that access phase, with any traffic at ``s_axis``:
 
