@@ -64,8 +64,12 @@ repository. The settings that differ from the platform are these:
      - A vertical routing layer over the SRAM macros, which block Metal1
        to Metal4 (see the global router crash below).
    * - ``HOLD_SLACK_MARGIN``
-     - 0.05 ns
+     - 0.1 ns
      - Covers the step from estimated to extracted parasitics.
+   * - ``PLATFORM_TCL``
+     - ``syn/pnr/stage.tcl``
+     - Recovery and removal checks in every stage, and the hold buffer
+       limit ``HOLD_BUFFER_PERCENT`` (50% of the cells).
 
 The power grid is the platform's own (Metal1 rails, TopMetal1 and TopMetal2
 stripes at a 75.6 um pitch and a TopMetal1/TopMetal2 ring) with one
@@ -86,17 +90,39 @@ Constraint                   Maximum   Minimum
 Input delay                  5.0 ns    0.5 ns
 Output delay                 5.0 ns    0.5 ns
 Clock uncertainty            0.25 ns   0.05 ns
+Clock cell and wire derate   +5%       -5%
 ===========================  ========  ========
 
 The maximum figures are the setup budget and the minimum figures the hold
-budget. Hold uncertainty is smaller than setup uncertainty because a hold
-check compares one clock edge with itself, so jitter cancels and the
-propagated clock of the layout carries its own skew. With 0.25 ns on hold
-as well, 1,449 endpoints of an earlier al_frg revision (nearly every flop)
-needed hold buffers and the repair stopped at the flow's buffer limit. The
-one timing exception is the false path from ``rst_n``, which only feeds the
-asynchronous reset. The driving cell is ``sg13g2_buf_2`` and every output
-drives 0.02 pF.
+budget. The derate models on-chip variation between the branches of the
+clock tree. The PDK comes with no variation tables, so we use the usual
+flat 5%: every check takes its late clock branch 5% slow and its early
+branch 5% fast, and OpenSTA's reconvergence pessimism removal gives back
+the part of the tree that the launch and capture flops share. For hold,
+where the launch branch is the early one, two flops whose branches part at
+the root of a gated tree with 3.24 ns of insertion delay lose about
+0.32 ns, while two flops behind one clock gate lose only the variation of
+their last buffers. Source jitter cancels in a hold check, so the 0.05 ns
+of hold uncertainty is only a floor for flops on one branch.
+
+The hold repair of the flow aims 0.1 ns above these figures
+(``HOLD_SLACK_MARGIN``), because it works on parasitics estimated from the
+placement and the global routes while sign-off uses the extracted ones. The
+repair may add buffers up to half the cell count (``HOLD_BUFFER_PERCENT``,
+50, against the flow's own 20%), because a unit laid out alone needs hold
+buffers on most of its input ports and on its reset net, which all meet
+flops behind a gated clock.
+
+The only timing exception is the false path from ``rst_n`` into the two
+flops of the reset synchronizer (``u_rst_sync``), which is where the chip
+reset enters al_top, al_kex and al_pcl. A unit of the engine laid out alone
+has no synchronizer. Its ``rst_n`` is the synchronized reset, which comes
+from a flop, so it keeps the 5.0 ns and 0.5 ns input delays of the data
+ports. ``syn/pnr/stage.tcl``, which the flow reads before every stage
+through ``PLATFORM_TCL``, turns on the recovery and removal checks of the
+asynchronous resets, so repair sees them and the reset net gets its buffer
+tree and hold buffers like any other net. The driving cell is
+``sg13g2_buf_2`` and every output drives 0.02 pF.
 
 A unit laid out alone gets the block's port budgets on its own ports, which
 is stricter than the unit sees inside al_top, where many of its ports meet
@@ -113,7 +139,8 @@ prints the figures and fails on any of these:
 * a missing figure or report (the flow or the summary did not finish),
 * a signal net with two or more pins and no wire,
 * a violation in the detailed router's DRC report (``5_route_drc.rpt``),
-* negative setup or hold slack at the slow or the fast corner.
+* negative setup, hold, recovery or removal slack at the slow or the fast
+  corner.
 
 The output is kept in ``build/pnr_<unit>/pnr.rpt``. This is al_frg's::
 
@@ -132,9 +159,11 @@ The output is kept in ``build/pnr_<unit>/pnr.rpt``. This is al_frg's::
    hold_fast_ns 0.105
 
 Cells are every placed instance except physical-only cells such as fill,
-so buffers, clock tree cells and hold buffers are counted. Areas are in um2 and slacks in ns. The
-worst five setup paths at the slow corner and hold paths at the fast corner
-are written to ``pnr_paths.rpt`` in the flow's report folder.
+so buffers, clock tree cells and hold buffers are counted. Areas are in
+um2 and slacks in ns. Setup and hold cover the clocked checks, recovery and
+removal those of the asynchronous resets. The worst five setup paths at the
+slow corner, hold paths at the fast corner and removal paths at the slow
+corner are written to ``pnr_paths.rpt`` in the flow's report folder.
 
 Which units are laid out
 ------------------------
