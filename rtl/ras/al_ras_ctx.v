@@ -1,5 +1,6 @@
 // The context table keeps the 64 reassembly contexts in flops (key, state,
-// opening tick and a page flag) with an age matrix that orders them by opening.
+// opening tick, two age flags and a page flag) with an age matrix that orders
+// them by opening.
 // Every state change goes through one port where the fragment path wins over
 // the release reader and the walker, so a context changes at most once a cycle.
 // The walker may only take an open or poisoned context that neither the setup
@@ -142,6 +143,8 @@ module al_ras_ctx (
   wire [NUM_CTX*AL_TIMER_W-1:0] ras_born_all;
   reg  [           NUM_CTX-1:0] ras_has_pages_q;
   reg  [        AL_TIMER_W-1:0] ras_now_q;
+  reg  [           NUM_CTX-1:0] ras_age_half_q;
+  reg  [           NUM_CTX-1:0] ras_age_full_q;
 
   // Decoded state vectors
   wire [           NUM_CTX-1:0] ras_is_free;
@@ -361,7 +364,11 @@ module al_ras_ctx (
   reg  [     CTX_W-1:0] ras_scan_s1;
   reg                   ras_scan_live_s1;
   reg  [AL_TIMER_W-1:0] ras_scan_age_s1;
+  reg                   ras_scan_half_s1;
+  reg                   ras_scan_full_s1;
   wire [   STATE_W-1:0] ras_scan_state;
+  wire                  ras_scan_full;
+  wire                  ras_scan_expired;
 
   assign ras_scan_state = ras_state_q[ras_scan_q*STATE_W+:STATE_W];
 
@@ -371,6 +378,8 @@ module al_ras_ctx (
       ras_scan_s1       <= {CTX_W{1'b0}};
       ras_scan_live_s1  <= 1'b0;
       ras_scan_age_s1   <= {AL_TIMER_W{1'b0}};
+      ras_scan_half_s1  <= 1'b0;
+      ras_scan_full_s1  <= 1'b0;
       ras_ctx_tmo_valid <= 1'b0;
       ras_ctx_tmo_index <= {CTX_W{1'b0}};
     end else begin
@@ -378,8 +387,33 @@ module al_ras_ctx (
       ras_scan_s1       <= ras_scan_q;
       ras_scan_live_s1  <= (ras_scan_state == CTX_OPEN) || (ras_scan_state == CTX_POISONED);
       ras_scan_age_s1   <= ras_now_q - ras_born_all[ras_scan_q*AL_TIMER_W+:AL_TIMER_W];
-      ras_ctx_tmo_valid <= ras_scan_live_s1 && (ras_scan_age_s1 > csr_ras_timeout);
+      ras_scan_half_s1  <= ras_age_half_q[ras_scan_q];
+      ras_scan_full_s1  <= ras_age_full_q[ras_scan_q];
+      ras_ctx_tmo_valid <= ras_scan_live_s1 && ras_scan_expired;
       ras_ctx_tmo_index <= ras_scan_s1;
+    end
+  end
+
+  // Ages past the 16-bit difference. Every context is scanned at least once in
+  // 64 ticks, so the scan sees the difference in its upper half before it
+  // wraps. The half flag notes that, and the full flag then holds an age of
+  // 65,536 ticks or more, which is past every RAS_TIMEOUT.
+  assign ras_scan_full = ras_scan_full_s1 || (ras_scan_half_s1 && !ras_scan_age_s1[AL_TIMER_W-1]);
+  assign ras_scan_expired = ras_scan_full || (ras_scan_age_s1 > csr_ras_timeout);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_age_half_q <= {NUM_CTX{1'b0}};
+      ras_age_full_q <= {NUM_CTX{1'b0}};
+    end else begin
+      if (ras_scan_live_s1) begin
+        ras_age_half_q[ras_scan_s1] <= ras_scan_half_s1 || ras_scan_age_s1[AL_TIMER_W-1];
+        ras_age_full_q[ras_scan_s1] <= ras_scan_full;
+      end
+      if (ras_open_now) begin
+        ras_age_half_q[ras_frg_op_index] <= 1'b0;
+        ras_age_full_q[ras_frg_op_index] <= 1'b0;
+      end
     end
   end
 
