@@ -137,10 +137,6 @@ Weaknesses
        may already be working on that datagram. Without a next fragment
        its pages stay held until the timeout. A fragment set up while the
        dropped one still arrives is dropped without poisoning.
-   * - RAS_TIMEOUT of 65,535 never times out
-     - The age is a 16-bit difference compared with ``>``, so it never
-       exceeds 65,535 ticks, and such a datagram is dropped only by
-       eviction. No test sets this value.
    * - Unwritten rows of a short fragment
      - A fragment that ends before its total length is stored with its
        declared extent, so its unwritten rows keep old buffer bytes. The
