@@ -2584,6 +2584,90 @@ void t_ras_timer_zero(Env& env) {
   env.finish();
 }
 
+// RAS_TIMEOUT of 65,535 with one-cycle ticks. Two single first fragments,
+// the second opened at a random point of the first one's life, must each be
+// dropped between 65,535 and 65,536 ticks after they arrive, so the age has
+// to pass 65,535 and the tick count wraps under both of them. A third one
+// runs under a timeout a few ticks below 65,535, where an age that wraps at
+// 65,536 ticks leaves the scan only those few cycles to see it.
+void t_ras_timeout_max(Env& env) {
+  env.reset();
+  env.set_ras_enable(true);
+  RasTimer timer = program_timer(env, 65535, 1);
+  Peer p = make_peer(env, 45, false, false);
+  constexpr uint64_t kEarly = 32;
+
+  struct Opened {
+    Bytes fragment;
+    uint64_t first = 0;
+    uint64_t last = 0;
+  };
+  auto send_first = [&](Opened& d, uint64_t release) {
+    d.fragment = piece(peer_packet(p, inner(env, 1500)), 0, 1480, true);
+    env.send_black(d.fragment, release);
+    SrcPacket& sent = env.black_in.queue.back();
+    sent.on_first = [&d, earlier = sent.on_first](uint64_t c) {
+      earlier(c);
+      d.first = c;
+    };
+    sent.on_last = [&d](uint64_t c) { d.last = c; };
+  };
+
+  // Reads RAS_TIMEOUT just before the datagram may go, then polls it until
+  // the datagram has gone or its latest time has passed
+  auto watch = [&](const char* name, const Opened& d, uint64_t before, uint64_t drop_bytes) {
+    const uint64_t least = uint64_t(timer.ticks) * uint64_t(timer.prescale);
+    env.run_until(d.first + least - kEarly);
+    uint64_t got = env.read_counter(al::kRasTimeout);
+    if (got != before)
+      env.error("datagram %s: RAS_TIMEOUT %llu %llu cycles after its first beat, expected %llu",
+                name, static_cast<unsigned long long>(got),
+                static_cast<unsigned long long>(env.cycle - d.first),
+                static_cast<unsigned long long>(before));
+    const uint64_t latest = d.last + timer.span() + 200;
+    while (got <= before && env.cycle < latest) got = env.read_counter(al::kRasTimeout);
+    uint64_t age = env.cycle - d.first;
+    if (got <= before) {
+      env.error("datagram %s of %zu bytes not timed out %llu cycles after its first beat with a "
+                "timeout of %d ticks, RAS_TIMEOUT %llu, expected %llu",
+                name, d.fragment.size(), static_cast<unsigned long long>(age), timer.ticks,
+                static_cast<unsigned long long>(got), static_cast<unsigned long long>(before + 1));
+      return;
+    }
+    if (age < least)
+      env.error("datagram %s timed out %llu cycles after its first beat, before %llu",
+                name, static_cast<unsigned long long>(age),
+                static_cast<unsigned long long>(least));
+    env.note("datagram %s timed out with a timeout of %d ticks, seen %llu cycles after its "
+             "first beat",
+             name, timer.ticks, static_cast<unsigned long long>(age));
+    expect_counters(env, "after the timeout",
+                    {{al::kRasTimeout, before + 1}, {al::kRasDropBytes, drop_bytes}});
+  };
+
+  Opened a, b;
+  send_first(a, env.cycle + 20);
+  env.wait_sources();
+  send_first(b, a.first + uint64_t(env.rng.range(20000, 45000)));
+  env.wait_sources();
+  watch("A", a, 0, a.fragment.size());
+  watch("B", b, 1, a.fragment.size() + b.fragment.size());
+  env.settle_inbound();
+  env.model.ras_timeout();
+
+  timer = program_timer(env, 65535 - env.rng.range(1, 16), 1);
+  Opened c;
+  send_first(c, env.cycle + 20);
+  env.wait_sources();
+  watch("C", c, 2, a.fragment.size() + b.fragment.size() + c.fragment.size());
+  env.settle_inbound();
+  env.model.ras_timeout();
+
+  // The timer stays as it is, so pages still held can only come back by eviction
+  fill_buffer(env, p);
+  env.finish();
+}
+
 // Each IRQ_STATUS source under every IRQ_MASK value, and W1C one bit at a time
 void t_irq_sources(Env& env) {
   env.reset();
@@ -3320,6 +3404,7 @@ const std::map<std::string, TestFn>& test_table() {
       {"pwr_stress_force_ras", t_pwr_stress_force_ras},
       {"ras_ingress_limit", t_ras_ingress_limit},
       {"ras_timer_zero", t_ras_timer_zero},
+      {"ras_timeout_max", t_ras_timeout_max},
       {"power_load10", t_power_load10},
       {"power_full", t_power_full},
   };
