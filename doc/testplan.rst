@@ -75,9 +75,10 @@ describe them.
        every page free again
      - ras_full_stall, ras_exhaust, and the buffer fill at the end of most
        ``ras_*`` tests
-   * - Timeout counted from the first fragment, at T and T + 1 ticks, and
-       RAS_TIMEOUT and RAS_PRESCALE of 0
-     - ras_timeout_edge, ras_rules, ras_timer_zero
+   * - Timeout counted from the first fragment, at T and T + 1 ticks,
+       RAS_TIMEOUT and RAS_PRESCALE of 0, RAS_TIMEOUT of 65,535 and ages
+       past the tick counter's wrap
+     - ras_timeout_edge, ras_rules, ras_timer_zero, ras_timeout_max
    * - Ingress length of a datagram at 16,383 bytes and one byte past it,
        with the dropped fragment followed by another fragment or by nothing
      - ras_ingress_limit
