@@ -144,19 +144,23 @@ prints the figures and fails on any of these:
 
 The output is kept in ``build/pnr_<unit>/pnr.rpt``. This is al_frg's::
 
-   wall_min 77
-   cells 7591
+   wall_min 48
+   cells 7555
    macros 0
-   cell_area_um2 147465
+   cell_area_um2 147790
    macro_area_um2 0
-   die_um 638 638
-   nets 7784
-   routed_nets 7784
+   die_um 636 636
+   nets 7749
+   routed_nets 7749
    drc 0
-   setup_slow_ns 1.337
-   hold_slow_ns 0.093
-   setup_fast_ns 1.889
-   hold_fast_ns 0.105
+   setup_slow_ns 3.123
+   hold_slow_ns 0.287
+   recovery_slow_ns 5.116
+   removal_slow_ns 0.670
+   setup_fast_ns 5.572
+   hold_fast_ns 0.113
+   recovery_fast_ns 6.442
+   removal_fast_ns 0.497
 
 Cells are every placed instance except physical-only cells such as fill,
 so buffers, clock tree cells and hold buffers are counted. Areas are in
@@ -225,9 +229,8 @@ the H register) and of al_ras sits in none of the runs. A submodule run
 gives its ports the block's 5 ns port budgets, which is stricter than
 inside its unit, where most of them meet flops of a neighbour.
 
-al_frg went first because it is small and has no macros, so it tests the
-flow, the constraints and the checks without the macro grid. A second run
-on the same RTL gave the same figures to the last digit.
+al_frg goes first because it is small and has no macros, so it tests the
+flow, the constraints and the checks without the macro grid.
 
 A run that stops, or is stopped, resumes from the stage results in its
 ``build/pnr_<run>`` folder when the same ``make pnr`` command is given
@@ -269,25 +272,33 @@ Results
      - Setup, fast
      - Hold, slow
      - Hold, fast
+     - Recovery, slow
+     - Recovery, fast
+     - Removal, slow
+     - Removal, fast
      - DRC
      - Nets routed
      - Wall time
      - Make target
    * - al_frg
-     - 7,591
+     - 7,555
      - 0
-     - 0.147 mm2
-     - 638 x 638 um
-     - +1.34 ns
-     - +1.89 ns
-     - +0.09 ns
+     - 0.148 mm2
+     - 636 x 636 um
+     - +3.12 ns
+     - +5.57 ns
+     - +0.29 ns
      - +0.11 ns
+     - +5.12 ns
+     - +6.44 ns
+     - +0.67 ns
+     - +0.50 ns
      - 0
-     - 7,784 of 7,784
-     - 77 and 112 min
+     - 7,749 of 7,749
+     - 48 min
      - ``make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f``
 
-The al_frg row is from the RTL before its registered run flag. The other
+The al_frg row is from the RTL and constraints of this revision. The other
 runs have not finished. This is where each one stands, with the figures of
 the flow's ``5_global_route.rpt`` where it got that far:
 
@@ -343,12 +354,12 @@ None of the submodule runs of al_gcm other than the lane, and none
 of al_ras, has been started.
 
 Wall times are on 2 to 4 threads of a machine that other jobs kept at a
-load of 12 to 20 on 8 cores. The first al_frg run spent 21 minutes in
-global routing and 48 in detailed routing, where most of the time went to
-pin access. Its worst setup path at both corners runs from ``pwr_frg_en``
-to ``frg_hdr_ready``, port to port under the two 5 ns port budgets. Hold
-repair added 208 buffers after clock tree synthesis and 10 more after
-global routing.
+load of 10 to 20 on 8 cores. In the al_frg run, hold repair found 864
+endpoints below its target after clock tree synthesis and added 269
+buffers, and none were left after global routing. Its worst setup path
+runs from the read pointer of the output queue to the ``m_black_tdata``
+port under the 5 ns output budget, and its worst recovery and removal
+paths start at the ``rst_n`` port.
 
 Gate-level reset check
 ----------------------

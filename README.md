@@ -130,9 +130,9 @@ in the first column.
 | Synthesis of the whole block on IHP SG13G2 | 347,068 cells (6.48 mm2 of cell area) and 54 SRAM macros (8.83 mm2), in 22 minutes | `make synth` |
 | Worst setup slack at 80 MHz of the whole block before placement | +2.84 ns slow, +5.75 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
 | Worst setup slack at 80 MHz, slow corner, units placed alone | al_enc +1.44 ns, al_gcm +0.02 ns, al_sad +0.67 ns and al_dec +0.07 ns and al_pwr_csr +0.49 ns, with registered unit boundaries, APB completion from flops and no path from an input to an output in any unit; al_ras -0.36 ns register to register through the context CAM compare, with every macro output landed in a plain register (see the known issues) | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
-| Layout of al_frg, whole unit | 7,591 cells on a 638 x 638 um die, 7,784 of 7,784 nets routed, 0 DRC violations, setup +1.34 ns slow and +1.89 ns fast, hold +0.09 ns slow and +0.11 ns fast | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
+| Layout of al_frg, whole unit | 7,555 cells on a 636 x 636 um die, 7,749 of 7,749 nets routed, 0 DRC violations; setup +3.12 ns slow and +5.57 ns fast, hold +0.29 ns and +0.11 ns, recovery +5.12 ns and +6.44 ns, removal +0.67 ns and +0.50 ns, with the clock tree derated by 5% for on-chip variation | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
 | Layouts of the other units | not finished: on the current RTL of al_enc and al_dec, both through global routing and its repair without the router crash (+0.04 ns and +0.07 ns setup) and stopped in detailed routing; the AES lane on the current RTL through global routing (+0.11 ns setup) and in detailed routing with 9,437 violations left after three passes; on earlier RTL, al_sad through global routing with -0.06 ns at the `sad_h_key` port and al_pwr_csr through clock tree synthesis; the other al_gcm and al_ras submodules not run (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
-| Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists, al_dec synthesized netlist | `make gate GATE_TOP=al_frg` |
+| Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists and the al_dec synthesized netlist, all from layout runs of this revision | `make gate GATE_TOP=al_frg`, `make gate GATE_TOP=al_dec GATE_NETLIST=<its 1_2_yosys.v>` |
 | A top-level test on the al_top netlist from unknown state | `smoke` (8,087 cycles) and `registers` (8,124 cycles) match the RTL on every control output in every cycle and on every data byte that `tkeep` marks, on the netlist with the registered unit boundaries and the al_ras changes | `make gate GATE_TOP=al_top` |
 
 ## al_kex, the key-exchange engine
