@@ -74,18 +74,16 @@ from flops and ``make ports`` finds no path from an input to an output.
        datagram is delivered. The 128 KB buffer is part of the
        requirement, so the target cannot be met as written.
    * - al_ras setup
-     - -0.36 ns register to register (``make synth SYN_PLACE=1 SYN_TOP=al_ras
-       SYN_FILES=rtl/ras.f``), from the read pointer of the parser's
-       fragment queue through the queue's read mux and the 64 key compares
-       of the context CAM into the match register. Every macro output of the
-       unit lands in a register with nothing in front, but placement put
-       the page-table landing register 3.1 ns of wire away from its macro,
-       so that path fails by 0.20 ns. The path from the beat
-       queue read pointer into the drop statistics register, which failed by
-       0.34 ns through the ingress-length check before that check was
-       reduced, has +0.03 ns, and the fragment writer's spill flag has
-       +3.05 ns. The per-unit path check finds no path from an input to an
-       output.
+     - -2.34 ns on this revision (``make synth SYN_PLACE=1 SYN_TOP=al_ras
+       SYN_FILES=rtl/ras.f``), from the output of a 1024x64 buffer macro
+       through 6.6 ns of wire to its landing register, which placement put
+       far from the macro. Every macro output of the unit lands in a
+       register with nothing in front, so the path is wire alone. The next
+       path, register to register, has -0.01 ns and every other path
+       passes. The best placement of the unit had -0.36 ns, through the 64
+       key compares of the context CAM, with a landing register 3.1 ns of
+       wire from its macro (-0.20 ns). The per-unit path check finds no
+       path from an input to an output.
 
 Weaknesses
 ----------

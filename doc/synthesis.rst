@@ -61,68 +61,26 @@ What is timed
 -------------
 
 ``syn/al_top.sdc`` sets one 12.5 ns clock with 0.25 ns setup and 0.05 ns
-hold uncertainty, 5.0 ns maximum and 0.5 ns minimum input and output delays
-on every data port, and a driving cell and load. Its one exception is a
-false path from ``rst_n``, which only enters the reset synchronizer. The
-same file constrains the layouts of ``make pnr`` (see :doc:`layout`).
+hold uncertainty, a 5% derate of the clock tree, 5.0 ns maximum and 0.5 ns
+minimum input and output delays on every data port, and a driving cell and
+load. Its one exception is a false path from ``rst_n`` into the two flops
+of the reset synchronizer. The same file constrains the layouts of ``make
+pnr`` (see :doc:`layout`).
 
 Only data pins are timed. The synchronized reset reaches every flop of the
 block as one unbuffered net before placement, so ``syn/sta.tcl`` turns off
 the recovery and removal checks, which would only show the missing buffer
-tree. The layouts time them. The clock is ideal and nets have no wire
-load, so these slacks are an upper bound for what a placement can reach.
-Setup is checked at the slow corner (1.08 V, 125 C) and the fast corner
-(1.32 V, -40 C for the cells, -55 C for the macros).
+tree. The placed run (``SYN_PLACE=1``) and the layouts time them after the
+reset net is buffered. The clock is ideal and nets have no wire load, so
+these slacks are an upper bound for what a placement can reach. Setup is
+checked at the slow corner (1.08 V, 125 C) and the fast corner (1.32 V,
+-40 C for the cells, -55 C for the macros).
 
 Results
 -------
 
-From ``make synth`` on the RTL of commit 47ef2bf, in 14 minutes on a
-shared machine. Areas are in um2 and slacks in ns.
-
-===========  ========  ======  =========  ==========  ===========  ===========
-Unit         Cells     Macros  Cell area  Macro area  Setup, slow  Setup, fast
-===========  ========  ======  =========  ==========  ===========  ===========
-al_enc         15,629       6    314,258     376,543        +4.42        +6.23
-al_gcm        135,859       0  2,159,239           0        +5.70        +9.50
-al_frg          4,904       0    119,917           0        +6.19        +6.81
-al_sad         35,799      13    649,510   1,963,592        +2.84        +8.76
-al_ras         94,186      28  1,843,463   5,501,476        +3.01        +5.66
-al_dec         20,151       5    451,212     685,755        +4.40        +7.01
-al_pwr_csr     34,324       2    753,724     301,300        +4.56        +6.13
-al_top              3       0        105           0        +1.76        +2.05
-Total         340,855      54  6,291,428   8,828,666        +1.76        +2.05
-===========  ========  ======  =========  ==========  ===========  ===========
-
-The buffering step added 52,850 buffers, which are not in the cell counts.
-No path fails. The worst path of the block runs from ``penable`` through
-two gates of al_pwr_csr to ``pslverr``, between the two 5 ns port budgets,
-because the APB completion is decoded in the cycle of the access. The worst
-path inside a unit starts at the 2048x64 record macro of al_sad, whose
-9.05 ns clock-to-output at the slow corner leaves 2.84 ns.
-
-The same run on the RTL with the registered unit boundaries and the al_ras
-changes (commit 81825aa merged with 1436997 and 00fa3ab) took 16 minutes:
-
-===========  ========  ======  =========  ==========  ===========  ===========
-Unit         Cells     Macros  Cell area  Macro area  Setup, slow  Setup, fast
-===========  ========  ======  =========  ==========  ===========  ===========
-al_enc         15,703       6    313,623     376,543        +4.69        +6.18
-al_gcm        136,436       0  2,174,889           0        +5.77        +9.53
-al_frg          4,900       0    120,026           0        +6.19        +6.81
-al_sad         35,833      13    649,662   1,963,592        +2.84        +8.76
-al_ras         99,272      28  1,972,944   5,501,476        +3.01        +5.77
-al_dec         19,481       5    450,125     685,755        +4.36        +6.94
-al_pwr_csr     34,269       2    753,177     301,300        +4.57        +6.14
-al_top              3       0        105           0        +1.79        +2.06
-Total         345,897      54  6,434,552   8,828,666        +1.79        +2.06
-===========  ========  ======  =========  ==========  ===========  ===========
-
-al_ras grew by 5,086 cells with its changes, and the
-buffering step added 53,254 buffers.
-
-The run on the RTL with the registered APB completion of al_pwr_csr and
-the al_ras landing registers and FIFOs (commit 34aa937) took 22 minutes:
+From ``make synth`` on the RTL of this revision, in 19 minutes on a shared
+machine. Areas are in um2 and slacks in ns.
 
 ===========  ========  ======  =========  ==========  ===========  ===========
 Unit         Cells     Macros  Cell area  Macro area  Setup, slow  Setup, fast
@@ -130,37 +88,31 @@ Unit         Cells     Macros  Cell area  Macro area  Setup, slow  Setup, fast
 al_enc         15,703       6    313,623     376,543        +4.69        +6.18
 al_gcm        136,446       0  2,175,063           0        +5.81        +9.55
 al_frg          4,900       0    120,026           0        +6.19        +6.81
-al_sad         35,758      13    649,573   1,963,592        +2.84        +8.76
-al_ras         99,843      28  2,015,637   5,501,476        +3.15        +5.75
+al_sad         35,821      13    649,700   1,963,592        +2.84        +8.76
+al_ras        100,244      28  2,024,696   5,501,476        +3.15        +5.76
 al_dec         19,837       5    450,262     685,755        +4.36        +6.94
-al_pwr_csr     34,578       2    753,421     301,300        +4.58        +6.13
+al_pwr_csr     34,663       2    755,259     301,300        +4.62        +6.15
 al_top              3       0        105           0        +5.54        +6.53
-Total         347,068      54  6,477,709   8,828,666        +2.84        +5.75
+Total         347,617      54  6,488,733   8,828,666        +2.84        +5.76
 ===========  ========  ======  =========  ==========  ===========  ===========
 
-The path from ``penable`` to ``pslverr`` is gone, so the worst path of the
-block is now the one from the al_sad record macro, and the buffering step
-added 53,033 buffers.
+The buffering step added 53,185 buffers, which are not in the cell counts.
+No path fails. The worst path of the block starts at the 2048x64 record
+macro of al_sad, whose 9.05 ns clock-to-output at the slow corner leaves
+2.84 ns. At the fast corner the worst path runs from ``s_black_tdata`` into
+al_ras.
 
 Units placed alone
 ------------------
 
-Before the whole block could be timed, every unit was placed alone with
-``make synth SYN_TOP=<unit> SYN_FILES=rtl/<list>.f``, which now needs
-``SYN_PLACE=1``. The figures below are from those placements, on older RTL
-(the al_gcm, al_ras, al_sad and al_pwr_csr rows on the RTL before the last
-timing changes of al_gcm, al_ras and al_sad, and the al_enc and al_dec rows
-from before their checksum accumulators got a reset). A unit placed alone
+Every unit of the engine is also placed alone with ``make synth
+SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<list>.f``. A unit placed alone
 gives its own ports the block's 5 ns port budgets and sits in a floorplan
 of its own, so its macros are at the edges of a much smaller die than in
-the full block. Hold was reported on an ideal clock, so the negative
-figures are the SRAM input hold times.
-
-In the units placed alone below, the al_enc, al_gcm, al_sad and al_dec rows
-are from the RTL with registered unit boundaries, and the al_ras and
-al_pwr_csr rows from the RTL with the registered APB completion and the
-al_ras landing registers (the placed runs took 46 minutes for al_ras and 5
-for al_pwr_csr). None of them has a path from an input to an output.
+the full block. The clock is ideal, so hold and removal are reported before
+any hold buffer, and the negative hold figures are the SRAM input hold
+times. The table is from the RTL and constraints of this revision, slacks
+in ns. None of the units has a path from an input to an output.
 
 .. list-table::
    :header-rows: 1
@@ -172,15 +124,27 @@ for al_pwr_csr). None of them has a path from an input to an output.
      - Setup, slow
      - Setup, fast
      - Register to register, slow
+     - Hold, slow
      - Hold, fast
+     - Recovery, slow
+     - Recovery, fast
+     - Removal, slow
+     - Removal, fast
+     - Wall time
    * - al_enc
-     - 15,404
-     - 17,675
+     - 15,386
+     - 17,629
      - 6
-     - +1.44
-     - +4.84
-     - +2.02
-     - -0.24
+     - +1.22
+     - +4.78
+     - +1.88
+     - -0.55
+     - -0.22
+     - +5.66
+     - +6.51
+     - +1.51
+     - +0.93
+     - 4 min
    * - al_gcm
      - 135,370
      - 155,256
@@ -188,7 +152,13 @@ for al_pwr_csr). None of them has a path from an input to an output.
      - +0.02
      - +3.44
      - +0.02
+     - +0.38
      - +0.13
+     - +4.81
+     - +5.87
+     - +1.91
+     - +1.13
+     - 23 min
    * - al_sad
      - 35,872
      - 43,580
@@ -196,46 +166,68 @@ for al_pwr_csr). None of them has a path from an input to an output.
      - +0.67
      - +4.08
      - +0.67
+     - -0.12
      - -0.04
+     - +5.13
+     - +6.18
+     - +2.08
+     - +1.23
+     - 14 min
    * - al_ras
-     - 99,496
-     - 120,768
+     - 100,153
+     - 121,355
      - 28
-     - -0.36
-     - +4.00
-     - -0.36
+     - -2.34
+     - +3.57
+     - -2.34
+     - -0.72
      - -0.30
+     - +2.55
+     - +4.37
+     - +1.79
+     - +1.02
+     - 39 min
    * - al_dec
-     - 19,665
-     - 22,695
+     - 19,786
+     - 22,861
      - 5
-     - +0.07
-     - +4.25
-     - +1.66
-     - -0.23
+     - +0.24
+     - +4.19
+     - +1.52
+     - -0.62
+     - -0.25
+     - +5.20
+     - +6.19
+     - +1.99
+     - +1.23
+     - 6 min
    * - al_pwr_csr
-     - 34,188
+     - 34,190
      - 40,953
      - 2
      - +0.49
-     - +4.37
+     - +4.35
      - +3.06
+     - -0.02
      - -0.00
+     - +4.38
+     - +5.79
+     - +2.03
+     - +1.14
+     - 6 min
 
-The al_ras row is from the RTL in which every SRAM pin of the unit has a
-register of its own, every macro output lands in a register with nothing
-in front of it, and the two-port FIFOs drive every macro pin from flops.
-Its worst path (-0.36 ns) runs from the read pointer of the parser's
-fragment queue through the queue's read mux and the 64 key compares of the
-context CAM into the match register. The page-table landing register
-still sits 3.1 ns of wire from its macro (-0.20 ns). Before these changes it had
-94,434 cells and -0.86 ns, and -1.44 ns on the port path from
-``csr_init_done`` to ``s_black_tready``. Its worst path now runs from the
-page-table macro through 3.6 ns of wire into the enable mux of the landing
-register (-0.49 ns). The next one (-0.34 ns) ran from the beat queue read
-pointer through the ingress-length check of the fragment writer into the
-drop statistics register. That check was then reduced to a 3-bit add on
-the last beat, and the unit has not been placed again since.
+al_ras is the one unit that fails placed alone. Every SRAM pin of the unit
+has a register of its own, every macro output lands in a register with
+nothing in front of it, and the two-port FIFOs drive every macro pin from
+flops. Its worst path (-2.34 ns) is one such landing: the output of a
+1024x64 buffer macro reaches its landing register through 6.6 ns of wire,
+because placement put the register far from the macro. The next path,
+register to register through about 25 gates, has -0.01 ns, and every other
+path passes. In earlier placements of the same structure the worst path ran
+through the 64 key compares of the context CAM (-0.36 ns), and the
+page-table landing register sat 3.1 ns of wire from its macro (-0.20 ns),
+so how far a landing register lands from its macro changes from one
+placement to the next.
 
 al_enc and al_dec shrank by half when their descriptor and lookahead arrays
 moved into two-port macros. al_ras fell from 108,005 to 94,434 cells when
@@ -438,11 +430,10 @@ for any top.
 Block      Cells   Macros  Cell area  Macro area  Setup, slow  Setup, fast  Wall time   Make target
 =========  ======  ======  =========  ==========  ===========  ===========  ==========  ===========================================
 al_kex     87,376       4    996,429     385,067        +2.21        +5.76  18 min      ``make synth SYN_TOP=al_kex SYN_FILES=rtl/kex.f``
-al_pcl     22,144      25    515,622   4,613,181        +3.15        +6.26  6 min       ``make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f``
+al_pcl     22,184      25    516,148   4,613,181        +3.15        +6.24  1 min       ``make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f``
 =========  ======  ======  =========  ==========  ===========  ===========  ==========  ===========================================
 
 Both have no path from an input to an output. The al_kex figures are from
-commit 7e68e3b, with the registered APB completion, and the al_pcl figures
-from commit 48dc310, before al_pcl_rule lost a redundant mask of the default
-rule.
+commit 7e68e3b, with the registered APB completion, whose al_kex RTL is
+that of this revision, and the al_pcl figures from this revision.
 

@@ -127,9 +127,9 @@ in the first column.
 | Formal proofs | retirement order, both replay properties, page allocator, the two RAM FIFOs (al_fifo_ram with and without its write stage, al_ras_fifo), the constant time of the al_kex sequencer at two widths and the lookup order of al_pcl in six tasks, all fifteen proved by induction | `make formal` |
 | Mutants | 48 of 50 killed (30 rows across the IPsec units, 10 across al_kex, 10 across al_pcl), 2 proved equivalent with eqy | `make mutants` |
 | RTL coverage | IPsec engine 99.66% of lines and 99.29% of branches after 8 exclusions with reasons, every test-plan cover point hit, 1 more excluded as unreachable; al_kex 100% of its 780 lines and 162 branches after 3 exclusions with reasons, all 30 of its cover points hit; al_pcl 100% of its 733 lines and 248 branches after 2 exclusions with reasons, all 44 of its cover points hit | `make coverage` |
-| Synthesis of the whole block on IHP SG13G2 | 347,068 cells (6.48 mm2 of cell area) and 54 SRAM macros (8.83 mm2), in 22 minutes | `make synth` |
-| Worst setup slack at 80 MHz of the whole block before placement | +2.84 ns slow, +5.75 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
-| Worst setup slack at 80 MHz, slow corner, units placed alone | al_enc +1.44 ns, al_gcm +0.02 ns, al_sad +0.67 ns and al_dec +0.07 ns and al_pwr_csr +0.49 ns, with registered unit boundaries, APB completion from flops and no path from an input to an output in any unit; al_ras -0.36 ns register to register through the context CAM compare, with every macro output landed in a plain register (see the known issues) | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
+| Synthesis of the whole block on IHP SG13G2 | 347,617 cells (6.49 mm2 of cell area) and 54 SRAM macros (8.83 mm2), in 19 minutes | `make synth` |
+| Worst setup slack at 80 MHz of the whole block before placement | +2.84 ns slow, +5.76 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
+| Slack at 80 MHz of the units placed alone (ideal clock) | setup at the slow corner: al_enc +1.22 ns, al_gcm +0.02 ns, al_sad +0.67 ns, al_dec +0.24 ns and al_pwr_csr +0.49 ns; al_ras -2.34 ns from a buffer macro to its landing register through 6.6 ns of wire, -0.01 ns on the next path (see the known issues). Recovery +2.55 ns or more at the slow corner and removal +0.93 ns or more at both corners in every unit. No path from an input to an output in any unit | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
 | Layout of al_frg, whole unit | 7,555 cells on a 636 x 636 um die, 7,749 of 7,749 nets routed, 0 DRC violations; setup +3.12 ns slow and +5.57 ns fast, hold +0.29 ns and +0.11 ns, recovery +5.12 ns and +6.44 ns, removal +0.67 ns and +0.50 ns, with the clock tree derated by 5% for on-chip variation | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
 | Layouts of the other units | not finished: on the current RTL of al_enc and al_dec, both through global routing and its repair without the router crash (+0.04 ns and +0.07 ns setup) and stopped in detailed routing; the AES lane on the current RTL through global routing (+0.11 ns setup) and in detailed routing with 9,437 violations left after three passes; on earlier RTL, al_sad through global routing with -0.06 ns at the `sad_h_key` port and al_pwr_csr through clock tree synthesis; the other al_gcm and al_ras submodules not run (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
 | Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists and the al_dec synthesized netlist, all from layout runs of this revision | `make gate GATE_TOP=al_frg`, `make gate GATE_TOP=al_dec GATE_NETLIST=<its 1_2_yosys.v>` |
@@ -244,7 +244,7 @@ al_top and al_pcl test of `make -f dv/pcl/chain/chain.mk pcl-chain-test`),
 | 1,024 random flows fit with the host's walk | all 1,024 placed and each looked up | `make test` (pcl `flows_1024`) |
 | Any 256 prefixes fit | 256 prefixes of 29 to 32 bits under distinct top bytes, which take every node of levels 1 to 6, placed and looked up, and every node free again after their deletes | `make test` (pcl `prefixes_256`) |
 | Ordering of keys and table tokens | a key issued after a write or configuration token sees it at every stage and one issued before does not, verdicts in key order, proved by induction at 4 rows, 4 nodes and 4 rules | `make formal` (`pcl_order`) |
-| Synthesis and timing before placement | 22,144 cells (0.52 mm2) and 25 SRAM macros (4.61 mm2); worst setup slack +3.15 ns slow and +6.26 ns fast; no input-to-output path | `make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f` |
+| Synthesis and timing before placement | 22,184 cells (0.52 mm2) and 25 SRAM macros (4.61 mm2); worst setup slack +3.15 ns slow and +6.24 ns fast; no input-to-output path | `make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f` |
 | Layout at 80 MHz | not finished: through clock tree synthesis (+0.30 ns setup) and global routing (+0.20 ns setup, one hold violation left) on a 3,871 um square die at 35% utilization, in its first detailed-routing pass (5,937 violations at 30% of it) when stopped | `make pnr PNR_TOP=al_pcl PNR_FILES=rtl/pcl.f` |
 | Routed power, idle and at full rate | not measured on a routed layout; after clock tree synthesis with wires estimated, typical corner: idle 6.289 mW (clock network 33%), full rate with 1,500-byte packets through a prefix rule 58.066 mW (25%) | `make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts` |
 
