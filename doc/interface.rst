@@ -97,6 +97,11 @@ after it ends, so it rises at the third rising clock edge after ``rst_n``
 rises. An APB access whose access phase starts earlier waits until then. From
 then on accesses have the wait states given under Registers.
 
+A reset cuts a packet that is leaving a stream output, with no ``tlast``,
+and a sink that is not reset takes the next packet as the rest of it. The
+stream neighbours (both MACs, al_pcl behind red out and the host's
+exception sink) must therefore be reset with the engine.
+
 Outbound path
 -------------
 
@@ -104,6 +109,12 @@ A red packet is an IPv4 packet whose SA index is ``s_red_tuser``. Red in
 never stalls the red MAC at the rated load, because packets are absorbed by
 a 2 KB ingress FIFO and a descriptor queue. ``s_red_tready`` is low only
 while the FIFO or the descriptor queue is full.
+
+The rated load is a 2.5 Gb/s Ethernet line in each direction, counted on
+the red side, so black in carries the ESP packets of that red traffic. A
+frame of F bytes (64 to 1,518) carries an IPv4 packet of F - 18 bytes at
+the port and takes F + 20 bytes of line time, with preamble and inter-frame
+gap. For example, 64-byte frames bring a 46-byte packet every 21.5 cycles.
 
 Checks and drops
 ~~~~~~~~~~~~~~~~
@@ -121,10 +132,11 @@ order gives the one counter that counts it:
 2   OUT_OVERSIZE         total length above 9,198 bytes
 3   OUT_SA_INVALID       the SA is not valid
 4   OUT_SA_EXPIRED       the SA has no sequence numbers left for the packet
-5   OUT_DF               the encapsulated packet does not fit the SA's MTU and the
-                         outer DF bit (after the DF policy) is set, or, with
-                         PREFRAG and a 20-byte inner header, the inner DF bit
-                         is set; an exception report is sent
+5   OUT_DF               the encapsulated packet does not fit the SA's MTU, would be
+                         post-fragmented, and the outer DF bit (after the DF
+                         policy) is set, or, with PREFRAG and a 20-byte inner
+                         header, the inner DF bit is set; an exception report
+                         is sent
 6   OUT_LENGTH           the stream ends before the inner total length
 === ==================== ==========================================================
 
@@ -318,10 +330,16 @@ destination, protocol and Identification, each with up to 16 fragments and
 at most 9,472 bytes. Payloads are held in 512 pages of 256 bytes. The rules
 seen at the ports are these:
 
-- An exact duplicate of a stored fragment is dropped (RAS_DUPLICATE).
+- An exact duplicate of a stored fragment, one with the same offset and
+  length whatever its MF bit, is dropped (RAS_DUPLICATE). This check is
+  made before the poisoning rules below, except in a datagram that is
+  already poisoned.
 - Any other overlap poisons the datagram: its pages are freed at once and
   later fragments of it are dropped (RAS_POISONED) until it times out. The
   overlapping fragment counts in RAS_OVERLAP.
+- A fragment without payload is stored as an empty extent at its offset.
+  An empty extent overlaps a fragment that has bytes on both sides of that
+  offset.
 - A 17th fragment (RAS_TOO_MANY) or a fragment that ends past 9,472 bytes
   (RAS_TOO_LARGE) poisons the datagram in the same way.
 - The ingress length of a datagram, the sum over its stored fragments, is
@@ -335,15 +353,23 @@ seen at the ports are these:
   MF fragment that reaches it, or a second last fragment with another end
   poisons the datagram (RAS_END). A last fragment that arrives after a
   stored fragment ending beyond it does the same.
+- A fragment that breaks more than one of these rules counts in the first
+  of RAS_TOO_LARGE, RAS_END, RAS_OVERLAP and RAS_TOO_MANY.
 - A datagram is complete when its bytes received equal the length fixed by
   its last fragment. From then on a fragment with the same key starts a new
-  datagram, so it can never change one that is waiting to leave.
+  datagram, so it can never change one that is waiting to leave, and a
+  complete datagram never times out.
 - A datagram that is older than RAS_TIMEOUT ticks of RAS_PRESCALE cycles is
-  dropped and its fragments count in RAS_TIMEOUT. The timeout falls between
-  RAS_TIMEOUT and RAS_TIMEOUT + 1 ticks after the datagram's first
-  fragment, plus up to about 100 cycles of scanning. A RAS_PRESCALE of 0
-  counts as 1, and a RAS_TIMEOUT of 0 drops a datagram within one tick of
-  its first fragment.
+  dropped and its fragments count in RAS_TIMEOUT. Its age counts the ticks
+  since its first fragment was looked up, which is four cycles after the
+  last beat of that fragment's header when no other fragment is in
+  progress, so it becomes too old between RAS_TIMEOUT and RAS_TIMEOUT + 1
+  ticks after the lookup. A datagram with n stored fragments is then
+  dropped, and all n are counted, at most 74 + n cycles after the tick that
+  made it too old (90 cycles with 16 fragments). Only fragments in progress
+  and other datagrams being dropped or leaving can delay it further. A
+  RAS_PRESCALE of 0 counts as 1, and a RAS_TIMEOUT of 0 drops a datagram
+  within one tick of its first fragment.
 - When a datagram is poisoned, evicted or timed out, each fragment it had
   stored counts once in RAS_POISONED, RAS_EVICTED or RAS_TIMEOUT, and its
   ingress bytes go to RAS_DROP_BYTES. A poisoned datagram that later times
@@ -426,7 +452,8 @@ Address     Name             Type Contents
 0x074       SA_SEQ_LO        RW   starting sequence number, low word
 0x078       SA_SEQ_HI        RW   starting sequence number, high word
 0x07C       SA_CMD           WO   bits 1:0 operation, bit 8 direction (1 inbound),
-                                  bits 23:16 SA index; a write starts the command
+                                  bits 23:16 SA index; a write starts the command, and
+                                  a read returns 0 without ``pslverr``
 0x080       SA_CMD_STATUS    RO   bit 0 BUSY, bit 1 DONE, bits 6:4 status code
 0x0A0       PWR_FORCE        RW   bits 7:0 keep a clock domain running, bit 8 keep every
                                   AES lane running (reset 0)
@@ -509,7 +536,9 @@ Code    Status       Meaning
 1       BUSY         the engine was still initializing; nothing changed
 2       DUP_SPI      inbound install with an SPI that another valid SA has; nothing
                      changed
-3       TABLE_FULL   inbound install whose SPI found no free place; nothing changed
+3       TABLE_FULL   inbound install whose SPI has both its buckets (of 256, four
+                     ways each) full of other SAs; nothing changed, and the host
+                     picks another SPI
 4       NOT_VALID    MODE or DELETE on an SA that is not valid; nothing changed
 5       BAD_ARG      MTU outside 1,024 to 9,198, DF policy 3 or operation 0; nothing
                      changed
@@ -568,7 +597,8 @@ n  Counter                  Counts
 9  OUT_SA_EXPIRED
 10 OUT_DF
 11 OUT_LENGTH
-12 OUT_OPTIONS_POST         packets with inner options post-fragmented
+12 OUT_OPTIONS_POST         packets of PREFRAG SAs post-fragmented because of
+                            inner options
 13 reserved                 reads as zero without error, also 14 and 15
 16 IN_RX_PKTS               black packets accepted
 17 IN_RX_BYTES              their ingress bytes
@@ -631,7 +661,8 @@ Beat Contents
 1    bits 31:0 SPI (0 if none)
 2    the 64-bit sequence number (0 if none)
 3-10 the first bytes of the packet as received, in stream order, up to 64 and
-     never beyond the packet's total length
+     never beyond its total length or its last received byte; ``tkeep`` of the
+     last beat marks only these bytes
 ==== ===============================================================================
 
 Reports of one unit leave in the order of their packets. Reports of
