@@ -135,6 +135,13 @@ Weaknesses
        may already be working on that datagram. Without a next fragment
        its pages stay held until the timeout. A fragment set up while the
        dropped one still arrives is dropped without poisoning.
+   * - Timeout drop under traffic has no fixed bound
+     - An idle datagram is dropped at most 74 + n cycles after the tick
+       that makes it too old, n being its stored fragments. If one of its
+       fragments is being set up when the walker comes for it, the walker
+       leaves it for a full scan of 64 cycles, and drops that expire
+       together wait for each other's walks (about 250 cycles for 37
+       pages), so under traffic the drop can come later.
    * - Unwritten rows of a short fragment
      - A fragment that ends before its total length is stored with its
        declared extent, so its unwritten rows keep old buffer bytes. The

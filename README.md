@@ -113,7 +113,7 @@ in the first column.
 
 | Target | Measured | Make target |
 |---|---|---|
-| Both directions at 2.5 Gb/s at once under AES-256-GCM, frames of 64 to 1518 bytes, no red-in backpressure | 2.500 Gb/s delivered each way at 64, 65, 128, 256, 512, 1024, 1280 and 1518 bytes and a 7:4:1 mix with 1518-byte frames post-fragmented at a 1,492-byte MTU, and at 1024, 1280 and 1518 bytes and the mix at a 1,024-byte MTU on both sides; 0 red-in stall cycles; red and black out always ready | `make throughput` |
+| Both directions at 2.5 Gb/s at once under AES-256-GCM, frames of 64 to 1518 bytes, no red-in backpressure | 2.500 Gb/s delivered each way, counted as Ethernet frames on the red side: a frame of F bytes is an IPv4 packet of F - 18 bytes at the port and takes F + 20 bytes of line time with preamble and gap, and black in carries the ESP packets of that traffic. Measured at 64, 65, 128, 256, 512, 1024, 1280 and 1518 bytes and a 7:4:1 mix with 1518-byte frames post-fragmented at a 1,492-byte MTU, and at 1024, 1280 and 1518 bytes and the mix at a 1,024-byte MTU on both sides; 0 red-in stall cycles; red and black out always ready | `make throughput` |
 | Average lanes at 10% load of 1500-byte packets, at most 1.5 enabled | 0.71 lanes enabled (0.68 busy), 0 red-in stall cycles with gaps longer than every hysteresis | `make power` (`pwr_load10`) |
 | Wake from fully gated adds at most 24 cycles | first byte out 0 cycles later outbound and 1 cycle later inbound than from a running engine | `make power` (`pwr_wake`) |
 | Reassembly of 64 interleaved 9,198-byte datagrams at MTU 1500 in random order with 1% loss, every complete datagram delivered and every page back within one timeout | Missed under a full random order, where 64 open datagrams would need 2,368 of the 512 pages (`ras_exhaust` below, and the known issues). With at most eight datagrams open at once, 62 of 62 complete datagrams delivered at the top level (2 lost a fragment) and all pages back within one timeout | `make test` (`ras_64`, and `reassembly_64` in the al_ras unit test) |
