@@ -147,14 +147,8 @@ write_db $out/placed.odb
 report_checks -path_delay max -scenes slow -group_path_count 5 -fields {fanout} -format full > $out/placed_setup_slow.rpt
 report_checks -path_delay max -scenes fast -group_path_count 1 -fields {fanout} -format full > $out/placed_setup_fast.rpt
 report_checks -path_delay min -scenes fast -group_path_count 5 -fields {fanout} -format full > $out/placed_hold_fast.rpt
-set clock_groups [lsearch -all -inline -not -regexp [sta::path_group_names] {^(asynchronous|unconstrained)$}]
-proc worst_slack {scene delay groups} {
-  set paths [find_timing_paths -path_delay $delay -scenes $scene -path_group $groups -sort_by_slack]
-  if {[llength $paths] == 0} {
-    return "none"
-  }
-  return [format %.3f [expr {1e9 * [[lindex $paths 0] slack]}]]
-}
+source syn/slack.tcl
+set clock_groups [clock_groups]
 set report [open $out/placed_timing.rpt w]
 foreach {key delay groups} [list setup max $clock_groups hold min $clock_groups \
   recovery max asynchronous removal min asynchronous] {

@@ -53,14 +53,8 @@ foreach line [split [read $drc_file] "\n"] {
 close $drc_file
 
 # Worst slack of the clocked checks, or of recovery and removal alone
-set clock_groups [lsearch -all -inline -not -regexp [sta::path_group_names] {^(asynchronous|unconstrained)$}]
-proc worst_slack {scene delay groups} {
-  set paths [find_timing_paths -path_delay $delay -scenes $scene -path_group $groups -sort_by_slack]
-  if {[llength $paths] == 0} {
-    return "none"
-  }
-  return [format %.3f [expr {1e9 * [[lindex $paths 0] slack]}]]
-}
+source [file join [file dirname [info script]] .. slack.tcl]
+set clock_groups [clock_groups]
 
 # Worst paths for a failing run
 set paths $::env(REPORTS_DIR)/pnr_paths.rpt
