@@ -29,11 +29,11 @@ Features not built yet
        run (see :doc:`layout`).
    * - Routed power of the whole block
      - ``make pnr-power`` measures units with a routed layout only, and
-       none of this revision has one, so no whole-block figure exists. The
-       last figures were 0.092 for the routed al_frg and 0.163 for al_enc
-       and al_dec after clock tree synthesis, on earlier RTL. The AES lane,
-       whose routed netlist is meant to stand for all eight lanes, is the
-       first run to measure once it is routed.
+       al_frg is the only one, with a ratio of 0.115, so no whole-block
+       figure exists. al_enc and al_dec gave 0.163 after clock tree
+       synthesis, on earlier RTL. The AES lane, whose routed netlist is
+       meant to stand for all eight lanes, is the next run to measure once
+       it is routed.
    * - Gate-level runs of long tests
      - ``make gate GATE_TOP=al_top`` replays ``smoke`` and ``registers`` on
        the synthesized netlist of the current RTL. Longer tests were

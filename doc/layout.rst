@@ -633,8 +633,8 @@ from ``make -j2 pnr-power PWR_STAGE=4_cts``, in mW:
      -
      -
 
-The routed layout of al_frg, from ``make -j2 pnr-power PWR_UNITS=al_frg``
-with extracted parasitics, gives these figures in mW:
+The routed layout of al_frg of this revision, from ``make -j2 pnr-power
+PWR_UNITS=al_frg`` with extracted parasitics, gives these figures in mW:
 
 .. list-table::
    :header-rows: 1
@@ -650,25 +650,25 @@ with extracted parasitics, gives these figures in mW:
      - Macro
    * - al_frg
      - 10%
-     - 0.667
-     - 0.179
-     - 27%
+     - 0.866
+     - 0.368
+     - 42%
      - 0.002
-     - 0.458
-     - 0.030
+     - 0.467
+     - 0.031
      - 0
    * - al_frg
      - 100%
-     - 7.243
-     - 1.926
-     - 27%
+     - 7.527
+     - 2.124
+     - 28%
      - 0.004
-     - 5.014
-     - 0.303
+     - 5.090
+     - 0.313
      - 0
 
-Its ratio is 0.092. The VCDs left 2 of its 24,061 pins unannotated, and
-the two replays took 10 and 23 minutes.
+Its ratio is 0.115. The VCDs left 1 of its 23,809 pins unannotated, and
+the two replays took 6 and 14 minutes.
 
 The ratio of al_enc and al_dec after clock tree synthesis is 0.163
 against the target of at most 0.30. The VCDs annotated
