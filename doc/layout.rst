@@ -446,19 +446,13 @@ allows on two cores.
    * - Netlist
      - Run and result
      - Make target
-   * - al_top after synthesis (340,855 cells, 65,939 flops, 81 clock
-       gates, 54 SRAM macros), RTL of commit 47ef2bf
-     - ``smoke`` at seed 7, 8,083 cycles, from unknown state: every output
-       as recorded, 793 s in Icarus; ``registers``, 8,120 cycles, the
-       same in 260 s
+   * - al_top after synthesis (347,617 cells, 69,104 flops, 81 clock
+       gates, 54 SRAM macros), RTL of this revision
+     - ``smoke`` at seed 7, 8,088 cycles, from unknown state: every output
+       as recorded, 641 s in Icarus; ``registers``, 8,124 cycles, the same
+       in 410 s
      - ``make gate GATE_TOP=al_top`` and ``make gate GATE_TOP=al_top
        GATE_TEST=registers``
-   * - al_top after synthesis (345,897 cells, 68,234 flops, 81 clock
-       gates, 54 SRAM macros), RTL of commit 81825aa merged with 1436997
-       and 00fa3ab
-     - ``smoke``, 8,087 cycles, from unknown state: every output as
-       recorded, 431 s; ``registers``, 8,124 cycles, the same in 297 s
-     - the same
    * - al_enc and al_dec from the layout flow's synthesis, inside the al_top
        RTL
      - ``smoke`` failed from unknown state, at cycle 4260 in al_enc

@@ -133,7 +133,7 @@ in the first column.
 | Layout of al_frg, whole unit | 7,555 cells on a 636 x 636 um die, 7,749 of 7,749 nets routed, 0 DRC violations; setup +3.12 ns slow and +5.57 ns fast, hold +0.29 ns and +0.11 ns, recovery +5.12 ns and +6.44 ns, removal +0.67 ns and +0.50 ns, with the clock tree derated by 5% for on-chip variation | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
 | Layouts of the other units | not finished: on the current RTL of al_enc and al_dec, both through global routing and its repair without the router crash (+0.04 ns and +0.07 ns setup) and stopped in detailed routing; the AES lane on the current RTL through global routing (+0.11 ns setup) and in detailed routing with 9,437 violations left after three passes; on earlier RTL, al_sad through global routing with -0.06 ns at the `sad_h_key` port and al_pwr_csr through clock tree synthesis; the other al_gcm and al_ras submodules not run (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
 | Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists and the al_dec synthesized netlist, all from layout runs of this revision | `make gate GATE_TOP=al_frg`, `make gate GATE_TOP=al_dec GATE_NETLIST=<its 1_2_yosys.v>` |
-| A top-level test on the al_top netlist from unknown state | `smoke` (8,087 cycles) and `registers` (8,124 cycles) match the RTL on every control output in every cycle and on every data byte that `tkeep` marks, on the netlist with the registered unit boundaries and the al_ras changes | `make gate GATE_TOP=al_top` |
+| A top-level test on the al_top netlist from unknown state | `smoke` (8,088 cycles) and `registers` (8,124 cycles) match the RTL on every control output in every cycle and on every data byte that `tkeep` marks, on the synthesized netlist of this revision | `make gate GATE_TOP=al_top`, `make gate GATE_TOP=al_top GATE_TEST=registers` |
 
 ## al_kex, the key-exchange engine
 
