@@ -67,8 +67,8 @@ from flops and ``make ports`` finds no path from an input to an output.
        order of their fragments the buffer runs out, open datagrams are
        evicted, and not every complete datagram is delivered. The best
        figure is that of ``ras_exhaust`` (``make test``): with 40 short
-       datagrams among the fragments and 1% loss, 41 datagrams are
-       delivered, 351 fragments evicted and 85 timed out, the counters
+       datagrams among the fragments and 1% loss, 40 datagrams are
+       delivered, 364 fragments evicted and 80 timed out, the counters
        balance and all 512 pages are usable after one timeout. With at
        most eight datagrams open at once (``ras_64``) every complete
        datagram is delivered. The 128 KB buffer is part of the

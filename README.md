@@ -97,7 +97,7 @@ format. The test inputs need Debian's python3-scapy and tshark.
 
 CI runs `.ci/run`, which installs what is missing and then runs
 `make lint elab`, `make formal`, `make mutants`, `make coverage` and
-`make test SEED=7`. It took 27 minutes on 8 cores shared with two layouts.
+`make test SEED=7`. It took 36 minutes on 8 cores shared with three layouts.
 `make synth`, `make pnr`, `make gate`, `make netlist`, `make pnr-power`, `make kex-pnr-power` and `make pcl-pnr-power` stay out of CI. The block is far
 past 40,000 cells, so `make pnr` lays out al_frg, al_enc, al_dec, al_sad
 and al_pwr_csr whole, and al_gcm and al_ras through their submodules, each
@@ -116,17 +116,17 @@ in the first column.
 | Both directions at 2.5 Gb/s at once under AES-256-GCM, frames of 64 to 1518 bytes, no red-in backpressure | 2.500 Gb/s delivered each way, counted as Ethernet frames on the red side: a frame of F bytes is an IPv4 packet of F - 18 bytes at the port and takes F + 20 bytes of line time with preamble and gap, and black in carries the ESP packets of that traffic. Measured at 64, 65, 128, 256, 512, 1024, 1280 and 1518 bytes and a 7:4:1 mix with 1518-byte frames post-fragmented at a 1,492-byte MTU, and at 1024, 1280 and 1518 bytes and the mix at a 1,024-byte MTU on both sides; 0 red-in stall cycles; red and black out always ready | `make throughput` |
 | Average lanes at 10% load of 1500-byte packets, at most 1.5 enabled | 0.71 lanes enabled (0.68 busy), 0 red-in stall cycles with gaps longer than every hysteresis | `make power` (`pwr_load10`) |
 | Wake from fully gated adds at most 24 cycles | first byte out 0 cycles later outbound and 1 cycle later inbound than from a running engine | `make power` (`pwr_wake`) |
-| Reassembly of 64 interleaved 9,198-byte datagrams at MTU 1500 in random order with 1% loss, every complete datagram delivered and every page back within one timeout | Missed under a full random order, where 64 open datagrams would need 2,368 of the 512 pages (`ras_exhaust` below, and the known issues). With at most eight datagrams open at once, 62 of 62 complete datagrams delivered at the top level (2 lost a fragment) and all pages back within one timeout | `make test` (`ras_64`, and `reassembly_64` in the al_ras unit test) |
-| Buffer exhaustion under traffic | 64 jumbo datagrams in one random order with 40 short ones among them: 41 delivered exactly, 351 fragments evicted and 85 timed out, counters balanced, all 512 pages usable after one timeout | `make test` (`ras_exhaust`) |
+| Reassembly of 64 interleaved 9,198-byte datagrams at MTU 1500 in random order with 1% loss, every complete datagram delivered and every page back within one timeout | Missed under a full random order, where 64 open datagrams would need 2,368 of the 512 pages (`ras_exhaust` below, and the known issues). With at most eight datagrams open at once, 60 of 60 complete datagrams delivered at the top level (4 lost a fragment) and all pages back within one timeout | `make test` (`ras_64`, and `reassembly_64` in the al_ras unit test) |
+| Buffer exhaustion under traffic | 64 jumbo datagrams in one random order with 40 short ones among them: 40 delivered exactly, 364 fragments evicted and 80 timed out, counters balanced, all 512 pages usable after one timeout | `make test` (`ras_exhaust`) |
 | Power at 10% load at most 30% of full load | 0.115 for the routed al_frg of this revision (0.866 mW against 7.527 mW, clock tree 42% and 28%); 0.163 for al_enc and al_dec after clock tree synthesis with wires estimated on the placement, on layouts of the RTL before the registered unit boundaries (11.18 mW against 68.52 mW, clock tree 36% and 26%); typical corner; al_gcm, al_sad, al_ras and al_pwr_csr have no finished layout and are not measured | `make -j2 pnr-power PWR_UNITS=al_frg`, `make -j2 pnr-power PWR_UNITS="al_enc al_dec" PWR_STAGE=4_cts` |
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, capture flow | 316 passed, 0 failed on commit be01160: thirteen unit testbenches (90 tests of the IPsec units, 41 of al_kex, 32 of al_pcl), 96 IPsec top-level tests, 23 al_kex top-level tests, 27 al_pcl top-level tests with the model self-test, 2 chained al_top and al_pcl tests and 5 capture cases; the al_pcl `power` recording added since passes with the rest of `make -f dv/pcl/pcl.mk pcl-test` (28 passed) | `make test SEED=7` |
+| Unit and top-level tests, capture flow | 319 passed, 0 failed: thirteen unit testbenches (90 tests of the IPsec units, 41 of al_kex, 32 of al_pcl), 97 IPsec top-level tests, 23 al_kex top-level tests, 29 al_pcl top-level tests with the model self-test, 2 chained al_top and al_pcl tests and 5 capture cases | `make test SEED=7` |
 | Replay models | 17,977,042 and 49,649 states, no error | `make model` |
 | Formal proofs | retirement order, both replay properties, page allocator, the two RAM FIFOs (al_fifo_ram with and without its write stage, al_ras_fifo), the constant time of the al_kex sequencer at two widths and the lookup order of al_pcl in six tasks, all fifteen proved by induction | `make formal` |
 | Mutants | 48 of 50 killed (30 rows across the IPsec units, 10 across al_kex, 10 across al_pcl), 2 proved equivalent with eqy | `make mutants` |
-| RTL coverage | IPsec engine 99.66% of lines and 99.29% of branches after 8 exclusions with reasons, every test-plan cover point hit, 1 more excluded as unreachable; al_kex 100% of its 780 lines and 162 branches after 3 exclusions with reasons, all 30 of its cover points hit; al_pcl 100% of its 733 lines and 248 branches after 2 exclusions with reasons, all 44 of its cover points hit | `make coverage` |
+| RTL coverage | IPsec engine 99.66% of lines and 99.30% of branches after 8 exclusions with reasons, every test-plan cover point hit, 1 more excluded as unreachable; al_kex 100% of its 780 lines and 162 branches after 3 exclusions with reasons, all 30 of its cover points hit; al_pcl 100% of its 733 lines and 248 branches after 2 exclusions with reasons, all 44 of its cover points hit | `make coverage` |
 | Synthesis of the whole block on IHP SG13G2 | 347,617 cells (6.49 mm2 of cell area) and 54 SRAM macros (8.83 mm2), in 19 minutes | `make synth` |
 | Worst setup slack at 80 MHz of the whole block before placement | +2.84 ns slow, +5.76 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
 | Slack at 80 MHz of the units placed alone (ideal clock) | setup at the slow corner: al_enc +1.22 ns, al_gcm +0.02 ns, al_sad +0.67 ns, al_dec +0.24 ns and al_pwr_csr +0.49 ns; al_ras -2.34 ns from a buffer macro to its landing register through 6.6 ns of wire, -0.01 ns on the next path (see the known issues). Recovery +2.55 ns or more at the slow corner and removal +0.93 ns or more at both corners in every unit. No path from an input to an output in any unit | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
