@@ -941,11 +941,8 @@ fails on
 
 No al_pcl layout has finished routing yet, so there is no routed figure.
 These are the figures after clock tree synthesis, with wires estimated on
-the placement, from ``make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts`` on a
-layout of RTL bae9c9a (7,074 flops, 25 macros, 539 clock buffers and 332
-dummy clock loads), in mW. Its al_pcl RTL differs from this revision only
-in where the reserved bits of the default rule are cleared, which the
-recording does not see.
+the placement, from ``make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts`` on the
+layout of this revision (7,074 flops and 25 macros), in mW.
 
 .. list-table::
    :header-rows: 1
@@ -961,39 +958,37 @@ recording does not see.
      - Macro
    * - idle
      - 889 to 4,889
-     - 6.289
-     - 2.088
-     - 33%
+     - 6.221
+     - 2.018
+     - 32%
      - 0.001
-     - 4.183
-     - 0.004
+     - 4.185
+     - 0.005
      - 0.013
    * - full
      - 5,110 to 8,118
-     - 58.066
-     - 14.655
-     - 25%
+     - 57.928
+     - 14.891
+     - 26%
      - 0.008
-     - 31.252
-     - 2.830
+     - 31.167
+     - 2.541
      - 9.329
 
-The ratio of idle over full rate is 0.108. Both VCDs annotated all 105,949
+The ratio of idle over full rate is 0.107. Both VCDs annotated all 111,240
 pins, and the whole recording (9,342 cycles) matched on the netlist. In the
 idle window the clock reaches only the 982 flops of the register unit
 (registers, staging registers and the ten 64-bit counters), the two flops
 of the reset synchronizer and the clock gate. The clock pins of those flops
 make up the Sequential figure. The Combinational figure is small because
-the replay has no gate delays, so glitches are not counted. With
-``PCL_PWR_FULL_CYCLES=6016``, 32 packet periods, the full-rate window gave
-58.135 mW, within 0.2% of sixteen. The replay bench reports a flipped
-``s_axis_tready`` and a wrong ``m_axis_tdata`` byte planted in a copy of
-the recording, and it passes the recording on the RTL of this revision too.
+the replay has no gate delays, so glitches are not counted. The replay
+bench reports a flipped ``s_axis_tready`` and a wrong ``m_axis_tdata``
+byte planted in a copy of the recording.
 
-The target took 3 minutes on two cores, on a machine shared with two
-layout runs and a CI run: the whole replay 75 s, the full-rate window 84 s
-of replay and 20 s of OpenSTA, the idle window 19 s and 13 s, and the
-Verilator build most of the rest.
+The target took about 3 minutes on two cores, on a machine shared with
+three layout runs: the full-rate window 93 s of replay and 27 s of
+OpenSTA, the idle window 27 s and 18 s, and the Verilator build most of
+the rest.
 
 Not run
 -------

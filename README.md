@@ -246,7 +246,7 @@ al_top and al_pcl test of `make -f dv/pcl/chain/chain.mk pcl-chain-test`),
 | Ordering of keys and table tokens | a key issued after a write or configuration token sees it at every stage and one issued before does not, verdicts in key order, proved by induction at 4 rows, 4 nodes and 4 rules | `make formal` (`pcl_order`) |
 | Synthesis and timing before placement | 22,184 cells (0.52 mm2) and 25 SRAM macros (4.61 mm2); worst setup slack +3.15 ns slow and +6.24 ns fast; no input-to-output path | `make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f` |
 | Layout at 80 MHz | not finished: through clock tree synthesis (+0.30 ns setup) and global routing (+0.20 ns setup, one hold violation left) on a 3,871 um square die at 35% utilization, in its first detailed-routing pass (5,937 violations at 30% of it) when stopped | `make pnr PNR_TOP=al_pcl PNR_FILES=rtl/pcl.f` |
-| Routed power, idle and at full rate | not measured on a routed layout; after clock tree synthesis with wires estimated, typical corner: idle 6.289 mW (clock network 33%), full rate with 1,500-byte packets through a prefix rule 58.066 mW (25%) | `make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts` |
+| Routed power, idle and at full rate | not measured on a routed layout; after clock tree synthesis of this revision with wires estimated, typical corner: idle 6.221 mW (clock network 32%), full rate with 1,500-byte packets through a prefix rule 57.928 mW (26%) | `make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts` |
 
 ## Known issues
 
