@@ -297,61 +297,73 @@ Results
      - 7,749 of 7,749
      - 48 min
      - ``make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f``
+   * - al_gcm_lane
+     - 14,336
+     - 0
+     - 0.168 mm2
+     - 717 x 717 um
+     - +0.19 ns
+     - +1.43 ns
+     - +0.14 ns
+     - +0.13 ns
+     - +6.22 ns
+     - +6.88 ns
+     - +0.64 ns
+     - +0.49 ns
+     - 0
+     - 14,702 of 14,702
+     - 156 min
+     - ``make pnr PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f``
 
-The al_frg row is from the RTL and constraints of this revision. The other
-runs have not finished. This is where each one stands, with the figures of
-the flow's ``5_global_route.rpt`` where it got that far:
+Both rows are from the RTL and constraints of this revision. The other
+runs have not finished. The runs of this revision stand as follows, with
+the figures after global routing from the stage database (parasitics
+estimated from the global routes, in ns):
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 36 36
+   :widths: 12 40 12 12 12 12
 
    * - Run
-     - RTL commit
      - State
-     - Figures after global routing
-   * - al_gcm_lane
-     - 829ff05
-     - Global routing with its repair steps took 13 minutes on 3 threads.
-       Detailed routing started with 15,350 violations, nearly all
-       spacing and shorts on Metal2, and still had 9,406 after three
-       iterations and two hours, then reached none in the seventh, after
-       about two and a half hours. The antenna check then found one
-       violation, and the reroute after its diode was running when these
+     - Setup, slow and fast
+     - Hold, slow and fast
+     - Recovery, slow and fast
+     - Removal, slow and fast
+   * - al_pcl
+     - 38,485 instances and 25 macros on a 3,873 um square die. Clock tree
+       synthesis added 2,668 hold buffers and global routing 51 more, in
+       55 minutes on 3 threads. The first detailed-routing pass ended with
+       32,542 violations, and the run was in its second pass when these
        figures were taken.
-     - 14,270 instances, no macros, die 717 x 717 um; setup +0.10 ns, hold
-       +0.08 ns; no setup or hold buffer after global routing
-   * - al_sad
-     - ab111c6
-     - Global routing, with its repair steps and the reroute after them,
-       finished 82 minutes after the start on 2 threads, with no router
-       crash. The run was stopped in detailed routing and resumes there.
-     - 53,944 instances, 13 macros, die 2,847 x 2,847 um; setup -0.06 ns at
-       the slow corner from ``cmd_mode_q[0]`` to the ``sad_h_key[117]``
-       port, where 3.24 ns of gated clock insertion delay comes on top of
-       the 5 ns output budget; hold +0.04 ns after 364 hold buffers
-   * - al_pwr_csr
-     - b49be2a
-     - Synthesis to clock tree synthesis took 21 minutes on 2 threads, and
-       global routing was in pin access when these figures were taken. The
-       flow's synthesis gives 70,155 cells, twice the count of
-       ``make synth``.
-     - none yet. After clock tree synthesis setup is +0.19 ns on a
-       2,015 x 2,015 um die.
+     - +0.31, +4.25
+     - +0.15, +0.05
+     - +6.20, +9.67
+     - +0.75, +0.27
+   * - al_dec
+     - 31,150 instances and 5 macros. Clock tree synthesis added 2,154
+       hold buffers and global routing 2 more, in 46 minutes on 3 threads.
+       The first detailed-routing pass ended with 18,626 violations, and
+       the run was in its second pass when these figures were taken.
+     - +0.01, +3.99
+     - +0.23, +0.11
+     - +4.40, +6.21
+     - +0.57, +0.27
+   * - al_enc
+     - Started when the lane finished; see below.
+     - 
+     - 
+     - 
+     - 
 
-The runs on RTL 16b86f1, with the registered unit boundaries, stand as
-follows. al_enc got through global routing with +0.04 ns setup and one
-hold violation left, and its first detailed-routing pass ended with about
-16,000 violations; it was stopped in the second pass, which was not going
-to end within the time the machine had. al_dec got through global routing
-with +0.07 ns setup and no hold violation, and was stopped in the pin
-access of detailed routing to free its place for the al_pcl layout.
-The AES lane (al_gcm_lane) got through global routing with +0.11 ns
-setup, and detailed routing started with 15,894 violations and had 9,437
-after its third pass, about three hours in, when it was stopped. The first layout of al_pcl is
-described in :doc:`known_issues`.
-None of the submodule runs of al_gcm other than the lane, and none
-of al_ras, has been started.
+No run of al_sad, al_pwr_csr or al_kex has been made with these
+constraints. Their last runs, on earlier RTL and with neither the reset
+timed nor the clock tree derated, got no further than global routing
+(al_sad, -0.06 ns at the ``sad_h_key`` port where the gated clock's
+3.24 ns of insertion delay comes on top of the output budget) or clock tree
+synthesis (al_pwr_csr, +0.19 ns, and al_kex, -1.63 ns on a path since
+registered), so none of them has a sign-off figure. None of the submodule
+runs of al_gcm other than the lane, and none of al_ras, has been started.
 
 Wall times are on 2 to 4 threads of a machine that other jobs kept at a
 load of 10 to 20 on 8 cores. In the al_frg run, hold repair found 864
@@ -359,7 +371,11 @@ endpoints below its target after clock tree synthesis and added 269
 buffers, and none were left after global routing. Its worst setup path
 runs from the read pointer of the output queue to the ``m_black_tdata``
 port under the 5 ns output budget, and its worst recovery and removal
-paths start at the ``rst_n`` port.
+paths start at the ``rst_n`` port. The AES lane needed 75 hold buffers
+after clock tree synthesis and 17 after global routing. Its detailed
+routing started with 15,988 violations and reached none in its sixth
+pass, about two hours in. Its worst setup path runs from the ``lane_load``
+port to the ``lane_en`` port under the two 5 ns port budgets.
 
 Gate-level reset check
 ----------------------
