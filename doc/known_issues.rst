@@ -15,18 +15,14 @@ Features not built yet
    * - Item
      - Reason and state
    * - ``make pnr`` for most units
-     - Only al_frg has a finished layout (``make pnr PNR_TOP=al_frg
-       PNR_FILES=rtl/frg.f``). On RTL 16b86f1 the AES lane got through
-       global routing with +0.11 ns setup and had 9,437 detailed-routing
-       violations after three passes when it was stopped (an earlier run
-       reached none after seven passes, about two and a half hours, but
-       its antenna reroute did not end). al_enc and al_dec got through
-       global routing and its repair without the GRT-0183 crash, at
-       +0.04 ns and +0.07 ns setup, and were stopped in detailed routing.
-       On earlier RTL al_sad got through global routing with -0.06 ns at
-       the ``sad_h_key`` port and al_pwr_csr through clock tree synthesis.
-       The other al_gcm submodules and the al_ras submodules have not been
-       run (see :doc:`layout`).
+     - Only al_frg and the AES lane have finished layouts on this revision
+       (``make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f``, ``make pnr
+       PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f``). al_pcl and al_dec
+       got through global routing with every slack positive at both corners
+       and had not finished detailed routing. al_sad, al_pwr_csr and al_kex
+       have not been run with the present constraints, and the other al_gcm
+       submodules and the al_ras submodules not at all (see
+       :doc:`layout`).
    * - Routed power of the whole block
      - ``make pnr-power`` measures units with a routed layout only, and
        al_frg is the only one, with a ratio of 0.115, so no whole-block
@@ -223,15 +219,13 @@ al_pcl
    * - Item
      - Reason and state
    * - Layout and routed power
-     - The first layout of al_pcl (``make pnr PNR_TOP=al_pcl
-       PNR_FILES=rtl/pcl.f``, RTL bae9c9a, whole, as it is under 40,000
-       cells) got through clock tree synthesis with +0.30 ns setup and
-       global routing with +0.20 ns setup and one hold violation left, on a
-       3,871 um square die at 35% utilization, which the 25 SRAM macros
-       set. It was stopped in its first detailed-routing pass (5,937
-       violations at 30% of the pass), so al_pcl has no routed figure and
-       no DRC result, and the routed power of an idle
-       classifier and one at full rate is not measured.
+     - The second layout of al_pcl (``make pnr PNR_TOP=al_pcl
+       PNR_FILES=rtl/pcl.f``, whole, as it is under 40,000 cells) got
+       through global routing with every slack positive at both corners on
+       a 3,873 um square die at 35% utilization, which the 25 SRAM macros
+       set. Its first detailed-routing pass ended with 32,542 violations,
+       so al_pcl has no routed figure and no DRC result, and the routed
+       power of an idle classifier and one at full rate is not measured.
    * - Verdict queue of 32 entries
      - The verdict queue never holds more than 22 verdicts, which its bound
        checker asserts in every test, but it is built 32 deep because

@@ -9,9 +9,9 @@ Verilog-2005 for one 80 MHz clock on IHP SG13G2.
 Main is a release candidate. Every feature below is on main and checked
 by top-level tests ([doc/testplan.rst](doc/testplan.rst)), and the whole
 block meets 80 MHz before placement. Layout sign-off is open: only al_frg
-has a finished layout, the other units and submodules are part way through
-the flow or not run, and the routed power of the whole block is not
-measured. Each miss and its best figure is listed in
+and the AES lane have finished layouts, the other units and submodules are
+part way through the flow or not run, and the routed power of the whole
+block is not measured. Each miss and its best figure is listed in
 [doc/known_issues.rst](doc/known_issues.rst). The repository also holds two
 companion blocks, each usable alone: al_kex for rekeying and al_pcl, the
 inbound policy classifier (sections below).
@@ -131,7 +131,8 @@ in the first column.
 | Worst setup slack at 80 MHz of the whole block before placement | +2.84 ns slow, +5.76 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
 | Slack at 80 MHz of the units placed alone (ideal clock) | setup at the slow corner: al_enc +1.22 ns, al_gcm +0.02 ns, al_sad +0.67 ns, al_dec +0.24 ns and al_pwr_csr +0.49 ns; al_ras -2.34 ns from a buffer macro to its landing register through 6.6 ns of wire, -0.01 ns on the next path (see the known issues). Recovery +2.55 ns or more at the slow corner and removal +0.93 ns or more at both corners in every unit. No path from an input to an output in any unit | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
 | Layout of al_frg, whole unit | 7,555 cells on a 636 x 636 um die, 7,749 of 7,749 nets routed, 0 DRC violations; setup +3.12 ns slow and +5.57 ns fast, hold +0.29 ns and +0.11 ns, recovery +5.12 ns and +6.44 ns, removal +0.67 ns and +0.50 ns, with the clock tree derated by 5% for on-chip variation | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
-| Layouts of the other units | not finished: on the current RTL of al_enc and al_dec, both through global routing and its repair without the router crash (+0.04 ns and +0.07 ns setup) and stopped in detailed routing; the AES lane on the current RTL through global routing (+0.11 ns setup) and in detailed routing with 9,437 violations left after three passes; on earlier RTL, al_sad through global routing with -0.06 ns at the `sad_h_key` port and al_pwr_csr through clock tree synthesis; the other al_gcm and al_ras submodules not run (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
+| Layout of the AES lane (al_gcm_lane), which stands for the eight lanes of al_gcm | 14,336 cells on a 717 x 717 um die, 14,702 of 14,702 nets routed, 0 DRC violations; setup +0.19 ns slow and +1.43 ns fast, hold +0.14 ns and +0.13 ns, recovery +6.22 ns and +6.88 ns, removal +0.64 ns and +0.49 ns | `make pnr PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f` |
+| Layouts of the other units | not finished. On this revision al_pcl and al_dec got through global routing with every slack positive (setup +0.31 ns and +0.01 ns at the slow corner, hold, recovery and removal positive at both corners) and were in detailed routing at the last reading; al_enc was started later. al_sad, al_pwr_csr and al_kex have not been run with these constraints, and the other al_gcm and al_ras submodules not at all (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
 | Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists and the al_dec synthesized netlist, all from layout runs of this revision | `make gate GATE_TOP=al_frg`, `make gate GATE_TOP=al_dec GATE_NETLIST=<its 1_2_yosys.v>` |
 | A top-level test on the al_top netlist from unknown state | `smoke` (8,088 cycles) and `registers` (8,124 cycles) match the RTL on every control output in every cycle and on every data byte that `tkeep` marks, on the synthesized netlist of this revision | `make gate GATE_TOP=al_top`, `make gate GATE_TOP=al_top GATE_TEST=registers` |
 
@@ -187,7 +188,7 @@ The al_kex checks run inside the project's targets: `make lint`, `make elab`,
 | Constant time of the sequencer | same instructions, modulus, slots and RAM addresses in every cycle for any operand data and flags, apart from the input-check exit, proved by induction at scalar widths 4 and 256 | `make formal` |
 | Synthesis and timing before placement | 87,376 cells (1.00 mm2 of cell area) and 4 SRAM macros (0.39 mm2); worst setup slack +2.21 ns slow and +5.76 ns fast; no input-to-output path; 18 minutes, mapped with the stock flow's abc script | `make synth SYN_TOP=al_kex SYN_FILES=rtl/kex.f` |
 | Size in the layout flow | 88,731 cells from the layout flow's synthesis, about half of them mapping buffers (49,960 instances after placement), and 4 SRAM macros; above the 40,000 cells under which a block counts as small, see the known issues | `make pnr PNR_TOP=al_kex PNR_FILES=rtl/kex.f PNR_UTILIZATION=45` |
-| Layout at 80 MHz | not finished: the last run, on the RTL before the registered APB completion, had -1.63 ns setup at the slow corner after clock tree synthesis from an operand RAM macro to the `prdata` port, which now comes from a register; the layout by submodule has not been run | `make pnr PNR_TOP=al_kex PNR_FILES=rtl/kex.f PNR_UTILIZATION=45` |
+| Layout at 80 MHz | not finished: the last run, on the RTL before the registered APB completion, had -1.63 ns setup at the slow corner after clock tree synthesis from an operand RAM macro to the `prdata` port, which now comes from a register; the reset and the derated clock tree of the present constraints were not timed in it, and the layout by submodule has not been run | `make pnr PNR_TOP=al_kex PNR_FILES=rtl/kex.f PNR_UTILIZATION=45` |
 | Routed power, idle and busy | not measured on a routed layout; after clock tree synthesis with wires estimated, typical corner: idle 1.640 mW (clock network 61%), P-256 key generation 21.899 mW (20%), X25519 21.057 mW (21%) | `make -j2 kex-pnr-power KEX_PWR_STAGE=4_cts` |
 
 ## al_pcl, the inbound policy classifier
@@ -245,7 +246,7 @@ al_top and al_pcl test of `make -f dv/pcl/chain/chain.mk pcl-chain-test`),
 | Any 256 prefixes fit | 256 prefixes of 29 to 32 bits under distinct top bytes, which take every node of levels 1 to 6, placed and looked up, and every node free again after their deletes | `make test` (pcl `prefixes_256`) |
 | Ordering of keys and table tokens | a key issued after a write or configuration token sees it at every stage and one issued before does not, verdicts in key order, proved by induction at 4 rows, 4 nodes and 4 rules | `make formal` (`pcl_order`) |
 | Synthesis and timing before placement | 22,184 cells (0.52 mm2) and 25 SRAM macros (4.61 mm2); worst setup slack +3.15 ns slow and +6.24 ns fast; no input-to-output path | `make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f` |
-| Layout at 80 MHz | not finished: through clock tree synthesis (+0.30 ns setup) and global routing (+0.20 ns setup, one hold violation left) on a 3,871 um square die at 35% utilization, in its first detailed-routing pass (5,937 violations at 30% of it) when stopped | `make pnr PNR_TOP=al_pcl PNR_FILES=rtl/pcl.f` |
+| Layout at 80 MHz | not finished: on this revision through global routing on a 3,873 um square die at 35% utilization, with setup +0.31 ns slow and +4.25 ns fast, hold +0.15 ns and +0.05 ns, recovery +6.20 ns and +9.67 ns and removal +0.75 ns and +0.27 ns; its first detailed-routing pass ended with 32,542 violations | `make pnr PNR_TOP=al_pcl PNR_FILES=rtl/pcl.f` |
 | Routed power, idle and at full rate | not measured on a routed layout; after clock tree synthesis of this revision with wires estimated, typical corner: idle 6.221 mW (clock network 32%), full rate with 1,500-byte packets through a prefix rule 57.928 mW (26%) | `make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts` |
 
 ## Known issues
