@@ -18,8 +18,9 @@ Features not built yet
      - Only al_frg and the AES lane have finished layouts on this revision
        (``make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f``, ``make pnr
        PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f``). al_pcl and al_dec
-       got through global routing with every slack positive at both corners
-       and had not finished detailed routing. al_sad, al_pwr_csr and al_kex
+       got through global routing, and al_enc through clock tree synthesis,
+       with every slack positive at both corners, and none of them
+       finished. al_sad, al_pwr_csr and al_kex
        have not been run with the present constraints, and the other al_gcm
        submodules and the al_ras submodules not at all (see
        :doc:`layout`).

@@ -350,11 +350,14 @@ estimated from the global routes, in ns):
      - +4.40, +6.21
      - +0.57, +0.27
    * - al_enc
-     - Started when the lane finished; see below.
-     - 
-     - 
-     - 
-     - 
+     - 25,572 instances and 6 macros. Clock tree synthesis added 2,063
+       hold buffers, and the run was in global routing when these
+       figures, after clock tree synthesis with parasitics estimated from
+       the placement, were taken.
+     - +0.19, +4.09
+     - +0.10, +0.09
+     - +4.90, +6.47
+     - +0.75, +0.27
 
 No run of al_sad, al_pwr_csr or al_kex has been made with these
 constraints. Their last runs, on earlier RTL and with neither the reset
@@ -1009,11 +1012,14 @@ the rest.
 Not run
 -------
 
-Only al_frg has a finished layout. al_gcm_lane, al_sad and al_pwr_csr
-have not finished, al_enc and al_dec have not been laid out on the current
-RTL, and the other submodule runs of al_gcm and al_ras have not been
-started (see the state of the runs above). ``make pnr-power`` has
-therefore not been run on the lane or on any run of this revision. The
-PDK's KLayout DRC and LVS decks have not been run on the layouts.
-``make kex-pnr-power`` and ``make pcl-pnr-power`` have not been run on a
-routed layout, only after clock tree synthesis.
+Only al_frg and the AES lane have finished layouts. al_pcl, al_dec and
+al_enc have not finished, al_sad, al_pwr_csr and al_kex have not been run
+with the present constraints, and the other submodule runs of al_gcm and
+al_ras have not been started (see the state of the runs above).
+``make pnr-power`` has been run on the routed al_frg of this revision. On
+the routed lane it was started, and its full-load replay of the eight
+lane netlists in Icarus had reached cycle 7,000 of 12,359 after 35
+minutes when it was stopped, so the lane has no power figure. The PDK's
+KLayout DRC and LVS decks have not been run on the layouts. ``make
+kex-pnr-power`` and ``make pcl-pnr-power`` have not been run on a routed
+layout, only after clock tree synthesis.

@@ -132,7 +132,7 @@ in the first column.
 | Slack at 80 MHz of the units placed alone (ideal clock) | setup at the slow corner: al_enc +1.22 ns, al_gcm +0.02 ns, al_sad +0.67 ns, al_dec +0.24 ns and al_pwr_csr +0.49 ns; al_ras -2.34 ns from a buffer macro to its landing register through 6.6 ns of wire, -0.01 ns on the next path (see the known issues). Recovery +2.55 ns or more at the slow corner and removal +0.93 ns or more at both corners in every unit. No path from an input to an output in any unit | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
 | Layout of al_frg, whole unit | 7,555 cells on a 636 x 636 um die, 7,749 of 7,749 nets routed, 0 DRC violations; setup +3.12 ns slow and +5.57 ns fast, hold +0.29 ns and +0.11 ns, recovery +5.12 ns and +6.44 ns, removal +0.67 ns and +0.50 ns, with the clock tree derated by 5% for on-chip variation | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
 | Layout of the AES lane (al_gcm_lane), which stands for the eight lanes of al_gcm | 14,336 cells on a 717 x 717 um die, 14,702 of 14,702 nets routed, 0 DRC violations; setup +0.19 ns slow and +1.43 ns fast, hold +0.14 ns and +0.13 ns, recovery +6.22 ns and +6.88 ns, removal +0.64 ns and +0.49 ns | `make pnr PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f` |
-| Layouts of the other units | not finished. On this revision al_pcl and al_dec got through global routing with every slack positive (setup +0.31 ns and +0.01 ns at the slow corner, hold, recovery and removal positive at both corners) and were in detailed routing at the last reading; al_enc was started later. al_sad, al_pwr_csr and al_kex have not been run with these constraints, and the other al_gcm and al_ras submodules not at all (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
+| Layouts of the other units | not finished. On this revision al_pcl and al_dec got through global routing with every slack positive (setup +0.31 ns and +0.01 ns at the slow corner, hold, recovery and removal positive at both corners) and were in detailed routing at the last reading; al_enc got through clock tree synthesis with every slack positive (setup +0.19 ns slow) and was in global routing. al_sad, al_pwr_csr and al_kex have not been run with these constraints, and the other al_gcm and al_ras submodules not at all (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
 | Netlist from X leaves reset with every control output known | al_frg routed and synthesized netlists and the al_dec synthesized netlist, all from layout runs of this revision | `make gate GATE_TOP=al_frg`, `make gate GATE_TOP=al_dec GATE_NETLIST=<its 1_2_yosys.v>` |
 | A top-level test on the al_top netlist from unknown state | `smoke` (8,088 cycles) and `registers` (8,124 cycles) match the RTL on every control output in every cycle and on every data byte that `tkeep` marks, on the synthesized netlist of this revision | `make gate GATE_TOP=al_top`, `make gate GATE_TOP=al_top GATE_TEST=registers` |
 
