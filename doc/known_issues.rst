@@ -29,8 +29,8 @@ Features not built yet
        al_frg is the only one, with a ratio of 0.115, so no whole-block
        figure exists. al_enc and al_dec gave 0.163 after clock tree
        synthesis, on earlier RTL. The AES lane, whose routed netlist is
-       meant to stand for all eight lanes, is the next run to measure once
-       it is routed.
+       meant to stand for all eight lanes, is routed, but its gate-level
+       replay of eight lane netlists did not finish, so it has no figure.
    * - Gate-level runs of long tests
      - ``make gate GATE_TOP=al_top`` replays ``smoke`` and ``registers`` on
        the synthesized netlist of the current RTL. Longer tests were
