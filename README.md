@@ -118,7 +118,7 @@ in the first column.
 | Wake from fully gated adds at most 24 cycles | first byte out 0 cycles later outbound and 1 cycle later inbound than from a running engine | `make power` (`pwr_wake`) |
 | Reassembly of 64 interleaved 9,198-byte datagrams at MTU 1500 in random order with 1% loss, every complete datagram delivered and every page back within one timeout | Missed under a full random order, where 64 open datagrams would need 2,368 of the 512 pages (`ras_exhaust` below, and the known issues). With at most eight datagrams open at once, 60 of 60 complete datagrams delivered at the top level (4 lost a fragment) and all pages back within one timeout | `make test` (`ras_64`, and `reassembly_64` in the al_ras unit test) |
 | Buffer exhaustion under traffic | 64 jumbo datagrams in one random order with 40 short ones among them: 40 delivered exactly, 364 fragments evicted and 80 timed out, counters balanced, all 512 pages usable after one timeout | `make test` (`ras_exhaust`) |
-| Power at 10% load at most 30% of full load | 0.115 for the routed al_frg of this revision (0.866 mW against 7.527 mW, clock tree 42% and 28%); 0.163 for al_enc and al_dec after clock tree synthesis with wires estimated on the placement, on layouts of the RTL before the registered unit boundaries (11.18 mW against 68.52 mW, clock tree 36% and 26%); typical corner; al_gcm, al_sad, al_ras and al_pwr_csr have no finished layout and are not measured | `make -j2 pnr-power PWR_UNITS=al_frg`, `make -j2 pnr-power PWR_UNITS="al_enc al_dec" PWR_STAGE=4_cts` |
+| Power at 10% load at most 30% of full load | 0.115 for the routed al_frg of this revision (0.866 mW against 7.527 mW, clock tree 42% and 28%); 0.163 for al_enc and al_dec after clock tree synthesis with wires estimated on the placement, on layouts of the RTL before the registered unit boundaries (11.18 mW against 68.52 mW, clock tree 36% and 26%); typical corner; the routed AES lane is not measured, and al_sad, al_ras and al_pwr_csr have no finished layout | `make -j2 pnr-power PWR_UNITS=al_frg`, `make -j2 pnr-power PWR_UNITS="al_enc al_dec" PWR_STAGE=4_cts` |
 
 | Check | Result | Make target |
 |---|---|---|
