@@ -397,8 +397,8 @@ seen at the ports are these:
   bytes are carried in the round-robin's deficit, so one SA is never
   reordered by more than its replay window.
 
-Every page is back on the free list within one timeout period after the
-traffic stops.
+Once the traffic stops, every page is back on the free list within
+RAS_TIMEOUT + 1 ticks and the drop times given above.
 
 Inbound ordering
 ~~~~~~~~~~~~~~~~
