@@ -13,6 +13,10 @@ set cell_utilization 0.5
 set macro_halo 40.0
 set core_margin 20.0
 
+# A shelf stacked on another faces its pins to the back of the next one, so
+# the two keep a channel of rows for the landing registers (syn/land.tcl)
+set landing_channel 30.0
+
 # Libraries and netlist
 define_corners slow fast
 read_liberty -corner slow $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
@@ -81,7 +85,7 @@ foreach entry $macros {
 if {[llength $shelf] > 0} {
   lappend shelves [list $shelf_height $shelf]
 }
-set shelves_height 0.0
+set shelves_height [expr {max(0, [llength $shelves] - 2) * $landing_channel}]
 foreach entry $shelves {
   set shelves_height [expr {$shelves_height + [lindex $entry 0]}]
 }
@@ -98,6 +102,11 @@ set top_edge [expr {$die_height - $core_margin}]
 set index 0
 foreach entry $shelves {
   lassign $entry shelf_height shelf
+  if {$index >= 2 && $index % 2 == 0} {
+    set bottom [expr {$bottom + $landing_channel}]
+  } elseif {$index >= 2} {
+    set top_edge [expr {$top_edge - $landing_channel}]
+  }
   foreach placed $shelf {
     lassign $placed inst x
     set height [expr {double([[$inst getMaster] getHeight]) / $dbu}]
@@ -129,6 +138,7 @@ puts "floorplan [format %.0f $die_width] x [format %.0f $die_height] um, [llengt
 # legalizer may move a cell far, because a buffer can land on a macro.
 place_pins -hor_layers Metal3 -ver_layers Metal2
 global_placement -density 0.6
+source syn/land.tcl
 repair_design -pre_placement -buffer_gain 4.0
 estimate_parasitics -placement
 repair_design

@@ -46,6 +46,10 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export PLATFORM_TCL = $(REPO)/syn/pnr/stage.tcl
 export HOLD_BUFFER_PERCENT ?= 50
 
+# Every register that a macro output drives directly goes next to its macro
+# after global placement (syn/land.tcl)
+export POST_GLOBAL_PLACE_TCL = $(REPO)/syn/land.tcl
+
 # Repair aims 0.1 ns above the SDC's hold figures, because repair sees
 # parasitics estimated from the global routes and sign-off the extracted ones
 export HOLD_SLACK_MARGIN = 0.1
