@@ -3,13 +3,38 @@
 # An SRAM output arrives late in the cycle (up to 9.05 ns at the slow corner),
 # so a register it drives directly has no time left for wire, and global
 # placement puts such a register wherever its other nets pull it. We move it,
-# with any buffers that timing-driven placement left in front of it, onto the
-# macro edge nearest its pin, and the detailed placement that follows puts it
-# on the nearest free site. Outputs that reach a register through logic are
-# only counted. syn/place.tcl sources this file, and make pnr does through
-# POST_GLOBAL_PLACE_TCL.
+# with its capture enable mux and any buffers that timing-driven placement
+# left in front of it, onto the macro edge nearest its pin, and the detailed
+# placement that follows puts it on the nearest free site. Outputs that reach
+# a register through other logic are only counted. syn/place.tcl sources
+# this file, and make pnr does through POST_GLOBAL_PLACE_TCL.
 
-# Registers at a D pin of the net, and the buffers in front of them
+# The register that a mux drives alone, as a capture enable does
+proc al_land_enable_mux {mux registers} {
+  foreach output [$mux getITerms] {
+    if {![$output isOutputSignal] || [$output getNet] eq "NULL"} {
+      continue
+    }
+    set sinks {}
+    foreach sink [[$output getNet] getITerms] {
+      if {[$sink isInputSignal]} {
+        lappend sinks $sink
+      }
+    }
+    if {[llength $sinks] != 1} {
+      return ""
+    }
+    set sink [lindex $sinks 0]
+    set inst [$sink getInst]
+    if {[[$sink getMTerm] getName] eq "D" && ![$inst isFixed] && [dict exists $registers [$inst getName]]} {
+      return $inst
+    }
+  }
+  return ""
+}
+
+# Registers at a D pin of the net, alone or behind a capture enable mux, and
+# the buffers in front of them
 proc al_land_cells {net registers depth} {
   set cells {}
   foreach sink [$net getITerms] {
@@ -21,8 +46,14 @@ proc al_land_cells {net registers depth} {
     if {[$master isBlock] || [$inst isFixed]} {
       continue
     }
-    if {[[$sink getMTerm] getName] eq "D" && [dict exists $registers [$inst getName]]} {
+    set pin [[$sink getMTerm] getName]
+    if {$pin eq "D" && [dict exists $registers [$inst getName]]} {
       lappend cells $inst
+    } elseif {[string match sg13g2_mux2_* [$master getName]] && ($pin eq "A0" || $pin eq "A1")} {
+      set register [al_land_enable_mux $inst $registers]
+      if {$register ne ""} {
+        lappend cells $inst $register
+      }
     } elseif {$depth > 0 && [string match sg13g2_buf_* [$master getName]]} {
       foreach output [$inst getITerms] {
         if {[$output isOutputSignal] && [$output getNet] ne "NULL"} {
