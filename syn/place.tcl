@@ -14,7 +14,8 @@ set macro_halo 40.0
 set core_margin 20.0
 
 # A shelf stacked on another faces its pins to the back of the next one, so
-# the two keep a channel of rows for the landing registers (syn/land.tcl)
+# the two keep a channel of rows for the landing registers (syn/land.tcl).
+# The channels are cell rows, so they come out of the cell area.
 set landing_channel 30.0
 
 # Libraries and netlist
@@ -85,11 +86,12 @@ foreach entry $macros {
 if {[llength $shelf] > 0} {
   lappend shelves [list $shelf_height $shelf]
 }
-set shelves_height [expr {max(0, [llength $shelves] - 2) * $landing_channel}]
+set channels_height [expr {max(0, [llength $shelves] - 2) * $landing_channel}]
+set shelves_height 0.0
 foreach entry $shelves {
   set shelves_height [expr {$shelves_height + [lindex $entry 0]}]
 }
-set core_height [expr {$shelves_height + max(150.0 - $shelves_height, $cell_area / $cell_utilization / $core_width)}]
+set core_height [expr {$shelves_height + max(150.0 - $shelves_height, $channels_height, $cell_area / $cell_utilization / $core_width)}]
 set die_width [expr {$core_width + 2 * $core_margin}]
 set die_height [expr {$core_height + 2 * $core_margin}]
 initialize_floorplan -site CoreSite \
