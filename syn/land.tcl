@@ -4,10 +4,11 @@
 # so a register it drives directly has no time left for wire, and global
 # placement puts such a register wherever its other nets pull it. We move it,
 # with its capture enable mux and any buffers that timing-driven placement
-# left in front of it, onto the macro edge nearest its pin, and the detailed
-# placement that follows puts it on the nearest free site. Outputs that reach
-# a register through other logic are only counted. syn/place.tcl sources
-# this file, and make pnr does through POST_GLOBAL_PLACE_TCL.
+# left in front of it, just outside the macro edge nearest its pin, or outside
+# the macro's halo where the flow has one, and the detailed placement that
+# follows puts it on the nearest free site. Outputs that reach a register
+# through other logic are only counted. syn/place.tcl sources this file, and
+# make pnr does through POST_GLOBAL_PLACE_TCL.
 
 # The register that a mux drives alone, as a capture enable does
 proc al_land_enable_mux {mux registers} {
@@ -90,6 +91,16 @@ proc al_land_registers {} {
     set y_min [$box yMin]
     set x_max [$box xMax]
     set y_max [$box yMax]
+
+    # The macro's halo, where the flow keeps a placement blockage, stays
+    # free for the pin wires
+    lassign [list $x_min $y_min $x_max $y_max] outer_left outer_bottom outer_right outer_top
+    foreach blockage [$block getBlockages] {
+      set halo [$blockage getBBox]
+      if {[$halo xMin] <= $x_min && [$halo yMin] <= $y_min && [$halo xMax] >= $x_max && [$halo yMax] >= $y_max} {
+        lassign [list [$halo xMin] [$halo yMin] [$halo xMax] [$halo yMax]] outer_left outer_bottom outer_right outer_top
+      }
+    }
     foreach iterm [$inst getITerms] {
       if {![$iterm isOutputSignal] || [$iterm getNet] eq "NULL"} {
         continue
@@ -117,20 +128,20 @@ proc al_land_registers {} {
         set height [$master getHeight]
         switch $side {
           left {
-            set left [expr {$x_min - $gap - $width}]
+            set left [expr {$outer_left - $gap - $width}]
             set bottom [expr {$pin_y - $height / 2}]
           }
           right {
-            set left [expr {$x_max + $gap}]
+            set left [expr {$outer_right + $gap}]
             set bottom [expr {$pin_y - $height / 2}]
           }
           bottom {
             set left [expr {$pin_x - $width / 2}]
-            set bottom [expr {$y_min - $gap - $height}]
+            set bottom [expr {$outer_bottom - $gap - $height}]
           }
           top {
             set left [expr {$pin_x - $width / 2}]
-            set bottom [expr {$y_max + $gap}]
+            set bottom [expr {$outer_top + $gap}]
           }
         }
 
