@@ -70,6 +70,10 @@ repository. The settings that differ from the platform are these:
      - ``syn/pnr/stage.tcl``
      - Recovery and removal checks in every stage, and the hold buffer
        limit ``HOLD_BUFFER_PERCENT`` (50% of the cells).
+   * - ``POST_GLOBAL_PLACE_TCL``
+     - ``syn/land.tcl``
+     - Moves each landing register next to its macro after global
+       placement (see below).
 
 The power grid is the platform's own (Metal1 rails, TopMetal1 and TopMetal2
 stripes at a 75.6 um pitch and a TopMetal1/TopMetal2 ring) with one
@@ -77,6 +81,27 @@ addition. The SRAM macros bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` out as
 Metal4 columns, so Metal5 stripes at a 20 um pitch run across every macro
 and join those columns to the TopMetal1 stripes above. ``VDD!`` and
 ``VDDARRAY!`` both go to ``VDD``.
+
+Landing registers
+-----------------
+
+An SRAM output comes late in the cycle (9.05 ns after the clock for the
+2048x64 macro at the slow corner), so the register that it lands in has
+little time left for wire. Global placement does not know that and puts
+such a register wherever its other nets pull it, often far from the
+macro. ``syn/land.tcl`` therefore takes every register whose D pin a macro
+output drives, directly, through buffers, or through a capture enable mux
+that drives only that register, and moves it with the mux and the buffers
+to the macro edge nearest the pin, just outside the macro's halo. The halo
+is a soft placement blockage, which detailed placement would fill, and it
+is kept free for the pin wires. Detailed placement then puts each moved
+cell on the nearest free site. The log of global placement gives the count
+(``landing registers: ... moved``). A macro output that reaches its
+register through other logic is counted there and not moved. al_frg and
+the AES lane have no macros, so the step changes nothing in them, and in
+al_enc and al_dec it moves only enable muxes and their registers (64 and
+88 of each). The placed run of ``make synth`` (see :doc:`synthesis`) runs
+the same step.
 
 Constraints
 -----------
@@ -977,24 +1002,24 @@ layout of this revision (7,074 flops and 25 macros), in mW.
      - Macro
    * - idle
      - 889 to 4,889
-     - 6.221
-     - 2.018
+     - 6.212
+     - 2.009
      - 32%
      - 0.001
-     - 4.185
+     - 4.186
      - 0.005
      - 0.013
    * - full
      - 5,110 to 8,118
-     - 57.928
-     - 14.891
-     - 26%
-     - 0.008
-     - 31.167
+     - 59.170
+     - 16.144
+     - 27%
+     - 0.007
+     - 31.157
      - 2.541
      - 9.329
 
-The ratio of idle over full rate is 0.107. Both VCDs annotated all 111,240
+The ratio of idle over full rate is 0.105. Both VCDs annotated all 109,882
 pins, and the whole recording (9,342 cycles) matched on the netlist. In the
 idle window the clock reaches only the 982 flops of the register unit
 (registers, staging registers and the ten 64-bit counters), the two flops
@@ -1005,8 +1030,8 @@ bench reports a flipped ``s_axis_tready`` and a wrong ``m_axis_tdata``
 byte planted in a copy of the recording.
 
 The target took about 3 minutes on two cores, on a machine shared with
-three layout runs: the full-rate window 93 s of replay and 27 s of
-OpenSTA, the idle window 27 s and 18 s, and the Verilator build most of
+three layout runs: the full-rate window 58 s of replay and 15 s of
+OpenSTA, the idle window 15 s and 14 s, and the Verilator build most of
 the rest.
 
 Not run

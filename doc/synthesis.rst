@@ -109,7 +109,12 @@ Every unit of the engine is also placed alone with ``make synth
 SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<list>.f``. A unit placed alone
 gives its own ports the block's 5 ns port budgets and sits in a floorplan
 of its own, so its macros are at the edges of a much smaller die than in
-the full block. The clock is ideal, so hold and removal are reported before
+the full block. ``syn/place.tcl`` sets the macros in rows along the bottom
+and top edges with their pins towards the core, and a row stacked on
+another keeps a 30 um channel of standard-cell rows in front of the pins
+of the one below. After global placement ``syn/land.tcl`` moves every
+landing register next to its macro, as in the layouts (see
+:doc:`layout`). The clock is ideal, so hold and removal are reported before
 any hold buffer, and the negative hold figures are the SRAM input hold
 times. The table is from the RTL and constraints of this revision, slacks
 in ns. None of the units has a path from an input to an output.
@@ -132,19 +137,19 @@ in ns. None of the units has a path from an input to an output.
      - Removal, fast
      - Wall time
    * - al_enc
-     - 15,386
-     - 17,629
+     - 15,380
+     - 17,615
      - 6
-     - +1.22
-     - +4.78
-     - +1.88
-     - -0.55
-     - -0.22
-     - +5.66
-     - +6.51
-     - +1.51
-     - +0.93
-     - 4 min
+     - +1.08
+     - +4.67
+     - +2.05
+     - -0.64
+     - -0.26
+     - +5.58
+     - +6.48
+     - +1.49
+     - +0.92
+     - 3 min
    * - al_gcm
      - 135,370
      - 155,256
@@ -160,49 +165,49 @@ in ns. None of the units has a path from an input to an output.
      - +1.13
      - 23 min
    * - al_sad
-     - 35,872
-     - 43,580
+     - 35,859
+     - 42,616
      - 13
-     - +0.67
-     - +4.08
-     - +0.67
-     - -0.12
-     - -0.04
-     - +5.13
-     - +6.18
-     - +2.08
-     - +1.23
-     - 14 min
+     - +0.63
+     - +3.99
+     - +0.66
+     - -0.19
+     - -0.07
+     - +5.17
+     - +6.21
+     - +2.03
+     - +1.19
+     - 10 min
    * - al_ras
-     - 100,153
-     - 121,355
+     - 100,125
+     - 118,218
      - 28
-     - -2.34
-     - +3.57
-     - -2.34
-     - -0.72
+     - +0.00
+     - +3.66
+     - +0.00
+     - -0.73
      - -0.30
-     - +2.55
-     - +4.37
-     - +1.79
-     - +1.02
-     - 39 min
+     - +1.58
+     - +3.41
+     - +1.75
+     - +1.00
+     - 47 min
    * - al_dec
-     - 19,786
-     - 22,861
+     - 19,781
+     - 22,898
      - 5
-     - +0.24
-     - +4.19
-     - +1.52
+     - +0.12
+     - +4.11
+     - +0.67
      - -0.62
-     - -0.25
-     - +5.20
+     - -0.26
+     - +5.23
      - +6.19
-     - +1.99
-     - +1.23
-     - 6 min
+     - +2.02
+     - +1.24
+     - 4 min
    * - al_pwr_csr
-     - 34,190
+     - 34,188
      - 40,953
      - 2
      - +0.49
@@ -214,20 +219,17 @@ in ns. None of the units has a path from an input to an output.
      - +5.79
      - +2.03
      - +1.14
-     - 6 min
+     - 5 min
 
-al_ras is the one unit that fails placed alone. Every SRAM pin of the unit
-has a register of its own, every macro output lands in a register with
-nothing in front of it, and the two-port FIFOs drive every macro pin from
-flops. Its worst path (-2.34 ns) is one such landing: the output of a
-1024x64 buffer macro reaches its landing register through 6.6 ns of wire,
-because placement put the register far from the macro. The next path,
-register to register through about 25 gates, has -0.01 ns, and every other
-path passes. In earlier placements of the same structure the worst path ran
-through the 64 key compares of the context CAM (-0.36 ns), and the
-page-table landing register sat 3.1 ns of wire from its macro (-0.20 ns),
-so how far a landing register lands from its macro changes from one
-placement to the next.
+Every unit passes placed alone, al_ras with no margin. Every SRAM pin of
+al_ras has a register of its own, every macro output lands in a register
+with nothing in front of it, and the two-port FIFOs drive every macro pin
+from flops. With its 1,619 landing cells next to their macros, the worst
+path of al_ras (+0.001 ns) carries the fragment key from the read pointer
+of the parser's fragment queue through its buffer tree into the 64
+context key registers. The al_gcm row is from a run before the landing
+step and the shelf channels, neither of which acts on a unit without
+macros.
 
 al_enc and al_dec shrank by half when their descriptor and lookahead arrays
 moved into two-port macros. al_ras fell from 108,005 to 94,434 cells when
@@ -411,11 +413,10 @@ comes from the flow.
 Paths still failing
 -------------------
 
-No path fails before placement. The paths that failed in the units placed
-alone, and in the layouts, are listed with their figures in
-:doc:`known_issues`.
-al_gcm passes its placed run with +0.02 ns, so its AES round, GHASH loop
-and key step still have no margin.
+No path fails before placement or in a unit placed alone. al_gcm passes
+its placed run with +0.02 ns, so its AES round, GHASH loop and key step
+still have no margin, and al_ras passes with +0.001 ns. The paths that
+fail in the layouts are listed with their figures in :doc:`known_issues`.
 
 Companion blocks
 ----------------

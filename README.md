@@ -129,7 +129,7 @@ in the first column.
 | RTL coverage | IPsec engine 99.66% of lines and 99.30% of branches after 8 exclusions with reasons, every test-plan cover point hit, 1 more excluded as unreachable; al_kex 100% of its 780 lines and 162 branches after 3 exclusions with reasons, all 30 of its cover points hit; al_pcl 100% of its 733 lines and 248 branches after 2 exclusions with reasons, all 44 of its cover points hit | `make coverage` |
 | Synthesis of the whole block on IHP SG13G2 | 347,617 cells (6.49 mm2 of cell area) and 54 SRAM macros (8.83 mm2), in 19 minutes | `make synth` |
 | Worst setup slack at 80 MHz of the whole block before placement | +2.84 ns slow, +5.76 ns fast, every unit positive (data pins, ideal clock, no wire load) | `make synth` |
-| Slack at 80 MHz of the units placed alone (ideal clock) | setup at the slow corner: al_enc +1.22 ns, al_gcm +0.02 ns, al_sad +0.67 ns, al_dec +0.24 ns and al_pwr_csr +0.49 ns; al_ras -2.34 ns from a buffer macro to its landing register through 6.6 ns of wire, -0.01 ns on the next path (see the known issues). Recovery +2.55 ns or more at the slow corner and removal +0.93 ns or more at both corners in every unit. No path from an input to an output in any unit | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
+| Slack at 80 MHz of the units placed alone (ideal clock) | setup at the slow corner: al_enc +1.08 ns, al_gcm +0.02 ns, al_sad +0.63 ns, al_ras +0.001 ns, al_dec +0.12 ns and al_pwr_csr +0.49 ns, with every landing register next to its macro. Recovery +1.58 ns or more at the slow corner and removal +0.92 ns or more at both corners in every unit. No path from an input to an output in any unit | `make synth SYN_PLACE=1 SYN_TOP=<unit> SYN_FILES=rtl/<unit>.f` |
 | Layout of al_frg, whole unit | 7,555 cells on a 636 x 636 um die, 7,749 of 7,749 nets routed, 0 DRC violations; setup +3.12 ns slow and +5.57 ns fast, hold +0.29 ns and +0.11 ns, recovery +5.12 ns and +6.44 ns, removal +0.67 ns and +0.50 ns, with the clock tree derated by 5% for on-chip variation | `make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f` |
 | Layout of the AES lane (al_gcm_lane), which stands for the eight lanes of al_gcm | 14,336 cells on a 717 x 717 um die, 14,702 of 14,702 nets routed, 0 DRC violations; setup +0.19 ns slow and +1.43 ns fast, hold +0.14 ns and +0.13 ns, recovery +6.22 ns and +6.88 ns, removal +0.64 ns and +0.49 ns | `make pnr PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f` |
 | Layouts of the other units | not finished. On this revision al_pcl and al_dec got through global routing with every slack positive (setup +0.31 ns and +0.01 ns at the slow corner, hold, recovery and removal positive at both corners) and were in detailed routing at the last reading; al_enc got through clock tree synthesis with every slack positive (setup +0.19 ns slow) and was in global routing. al_sad, al_pwr_csr and al_kex have not been run with these constraints, and the other al_gcm and al_ras submodules not at all (see [doc/layout.rst](doc/layout.rst)) | `make pnr PNR_TOP=<unit> PNR_FILES=<list>` |
@@ -247,7 +247,7 @@ al_top and al_pcl test of `make -f dv/pcl/chain/chain.mk pcl-chain-test`),
 | Ordering of keys and table tokens | a key issued after a write or configuration token sees it at every stage and one issued before does not, verdicts in key order, proved by induction at 4 rows, 4 nodes and 4 rules | `make formal` (`pcl_order`) |
 | Synthesis and timing before placement | 22,184 cells (0.52 mm2) and 25 SRAM macros (4.61 mm2); worst setup slack +3.15 ns slow and +6.24 ns fast; no input-to-output path | `make synth SYN_TOP=al_pcl SYN_FILES=rtl/pcl.f` |
 | Layout at 80 MHz | not finished: on this revision through global routing on a 3,873 um square die at 35% utilization, with setup +0.31 ns slow and +4.25 ns fast, hold +0.15 ns and +0.05 ns, recovery +6.20 ns and +9.67 ns and removal +0.75 ns and +0.27 ns; its first detailed-routing pass ended with 32,542 violations | `make pnr PNR_TOP=al_pcl PNR_FILES=rtl/pcl.f` |
-| Routed power, idle and at full rate | not measured on a routed layout; after clock tree synthesis of this revision with wires estimated, typical corner: idle 6.221 mW (clock network 32%), full rate with 1,500-byte packets through a prefix rule 57.928 mW (26%) | `make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts` |
+| Routed power, idle and at full rate | not measured on a routed layout; after clock tree synthesis of this revision with wires estimated, typical corner: idle 6.212 mW (clock network 32%), full rate with 1,500-byte packets through a prefix rule 59.170 mW (27%) | `make -j2 pcl-pnr-power PCL_PWR_STAGE=4_cts` |
 
 ## Known issues
 
