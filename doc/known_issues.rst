@@ -17,13 +17,13 @@ Features not built yet
    * - ``make pnr`` for most units
      - Only al_frg and the AES lane have finished layouts on this revision
        (``make pnr PNR_TOP=al_frg PNR_FILES=rtl/frg.f``, ``make pnr
-       PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f``). al_pcl and al_dec
-       got through global routing, and al_enc through clock tree synthesis,
-       with every slack positive at both corners, and none of them
-       finished. al_sad, al_pwr_csr and al_kex
-       have not been run with the present constraints, and the other al_gcm
-       submodules and the al_ras submodules not at all (see
-       :doc:`layout`).
+       PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f``). With the landing
+       step, al_dec and al_enc got through global routing with every slack
+       positive, al_pcl got through it with the hold miss below, and
+       al_ras_buf stopped in it (below). None of them finished. al_sad,
+       al_pwr_csr and al_kex have not been run with the present
+       constraints, and the other al_gcm and al_ras submodules not at all
+       (see :doc:`layout`).
    * - Routed power of the whole block
      - ``make pnr-power`` measures units with a routed layout only, and
        al_frg is the only one, with a ratio of 0.115, so no whole-block
@@ -43,15 +43,6 @@ Features not built yet
 Missed targets
 --------------
 
-Timing at 80 MHz was worked on twice, first by placing every unit alone
-and fixing its worst paths, then with the fixes of the RTL review. The best
-timing figures are below, from a unit placed alone by ``make synth
-SYN_PLACE=1`` at the slow corner with the block's 5 ns port budgets.
-al_pwr_csr meets 80 MHz placed alone, with +0.49 ns at the slow corner
-and +3.06 ns register to register (``make synth SYN_PLACE=1
-SYN_TOP=al_pwr_csr SYN_FILES=rtl/csr.f``), because its APB completion comes
-from flops and ``make ports`` finds no path from an input to an output.
-
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -70,17 +61,25 @@ from flops and ``make ports`` finds no path from an input to an output.
        most eight datagrams open at once (``ras_64``) every complete
        datagram is delivered. The 128 KB buffer is part of the
        requirement, so the target cannot be met as written.
-   * - al_ras setup
-     - -2.34 ns on this revision (``make synth SYN_PLACE=1 SYN_TOP=al_ras
-       SYN_FILES=rtl/ras.f``), from the output of a 1024x64 buffer macro
-       through 6.6 ns of wire to its landing register, which placement put
-       far from the macro. Every macro output of the unit lands in a
-       register with nothing in front, so the path is wire alone. The next
-       path, register to register, has -0.01 ns and every other path
-       passes. The best placement of the unit had -0.36 ns, through the 64
-       key compares of the context CAM, with a landing register 3.1 ns of
-       wire from its macro (-0.20 ns). The per-unit path check finds no
-       path from an input to an output.
+   * - al_ras_buf laid out alone
+     - Setup -1.28 ns at the slow corner after clock tree synthesis
+       (``make pnr PNR_TOP=al_ras_buf PNR_FILES=rtl/ras.f``), on the 16-way
+       read select from the landing registers at the 16 buffer macros to
+       the ``ras_buf_rd_data`` port, under the 5 ns output budget with 3.1 ns
+       of clock insertion delay on the launch. Inside al_ras the port feeds
+       logic of al_ras_release and is timed in the al_ras placed run, which
+       passes. Global routing ended with congestion in both attempts (224
+       and 246 overflows), all but one within 60 um of a macro or over one,
+       where the macro placer leaves 80 um between macros.
+   * - al_pcl hold after global routing
+     - -0.38 ns at the fast corner (``make pnr PNR_TOP=al_pcl
+       PNR_FILES=rtl/pcl.f``, figures after global routing), from a 512x64
+       exact-table macro into its landing register. The landing step puts
+       the register beside the macro, so no wire delay covers clock skew,
+       and after the reroute that follows hold repair the register's clock
+       leaf buffer lies behind 1.91 ns of clock wire. The repair had left
+       every hold path at +0.10 ns or more and does not run again. The run
+       has not finished.
 
 Weaknesses
 ----------
@@ -96,6 +95,11 @@ Weaknesses
        register to register (``make synth SYN_PLACE=1 SYN_TOP=al_gcm
        SYN_FILES=rtl/gcm.f``), in the AES round, the GHASH loop and the key
        step. Clock skew or longer wires in a layout can take that away.
+   * - al_ras has no timing margin
+     - Placed alone, al_ras meets 80 MHz at the slow corner by +0.001 ns
+       (``make synth SYN_PLACE=1 SYN_TOP=al_ras SYN_FILES=rtl/ras.f``), on
+       the fragment key from the parser's queue into the 64 context key
+       registers, whose buffer tree spans the unit.
    * - Whole-block timing without wires
      - ``make synth`` times the whole block on its netlist before
        placement, with an ideal clock and no wire load, and no path fails

@@ -85,22 +85,23 @@ and join those columns to the TopMetal1 stripes above. ``VDD!`` and
 Landing registers
 -----------------
 
-An SRAM output comes late in the cycle (9.05 ns after the clock for the
-2048x64 macro at the slow corner), so the register that it lands in has
-little time left for wire. Global placement does not know that and puts
+An SRAM output comes late in the cycle (see :doc:`synthesis`), so the
+register that it lands in has little time left for wire. Global placement does not know that and puts
 such a register wherever its other nets pull it, often far from the
 macro. ``syn/land.tcl`` therefore takes every register whose D pin a macro
-output drives, directly, through buffers, or through a capture enable mux
-that drives only that register, and moves it with the mux and the buffers
-to the macro edge nearest the pin, just outside the macro's halo. The halo
-is a soft placement blockage, which detailed placement would fill, and it
-is kept free for the pin wires. Detailed placement then puts each moved
-cell on the nearest free site. The log of global placement gives the count
+output drives, directly, through up to four buffers, or through a capture
+enable mux that drives only that register, and moves it with the mux and
+the buffers to the macro edge nearest the pin, just outside the macro's
+halo. The halo is only a soft blockage, which detailed placement would
+fill, so the cells go outside it and the halo stays free for the pin
+wires. Detailed placement then puts each moved cell on the nearest free
+site. The log of global placement gives the count
 (``landing registers: ... moved``). A macro output that reaches its
 register through other logic is counted there and not moved. al_frg and
 the AES lane have no macros, so the step changes nothing in them, and in
 al_enc and al_dec it moves only enable muxes and their registers (64 and
-88 of each). The placed run of ``make synth`` (see :doc:`synthesis`) runs
+88 of each in ``make pnr PNR_TOP=al_enc`` and ``make pnr PNR_TOP=al_dec``).
+The placed run of ``make synth`` (see :doc:`synthesis`) runs
 the same step.
 
 Constraints
@@ -341,9 +342,11 @@ Results
      - ``make pnr PNR_TOP=al_gcm_lane PNR_FILES=rtl/gcm_lane.f``
 
 Both rows are from the RTL and constraints of this revision. The other
-runs have not finished. The runs of this revision stand as follows, with
-the figures after global routing from the stage database (parasitics
-estimated from the global routes, in ns):
+runs have not finished. The runs of this revision with the landing step
+stand as follows, slacks in ns, with the figures after global routing from
+the stage database (parasitics estimated from the global routes) where
+the run got that far and after clock tree synthesis (parasitics estimated
+from the placement) otherwise:
 
 .. list-table::
    :header-rows: 1
@@ -356,42 +359,60 @@ estimated from the global routes, in ns):
      - Recovery, slow and fast
      - Removal, slow and fast
    * - al_pcl
-     - 38,485 instances and 25 macros on a 3,873 um square die. Clock tree
-       synthesis added 2,668 hold buffers and global routing 51 more, in
-       55 minutes on 3 threads. The first detailed-routing pass ended with
-       32,542 violations, and the run was in its second pass when these
-       figures were taken.
-     - +0.31, +4.25
-     - +0.15, +0.05
-     - +6.20, +9.67
-     - +0.75, +0.27
+     - 38,130 instances and 25 macros on a 3,873 um square die. The
+       landing step moved 863 cells, clock tree synthesis added 2,734 hold
+       buffers and global routing 130 more. The fast hold figure is a
+       512x64 exact-table macro into its landing register beside it, whose
+       clock leaf buffer lies behind 1.91 ns of clock wire after the
+       reroute that follows hold repair. The run was in detailed routing
+       when these figures, after global routing, were taken.
+     - +0.31, +4.21
+     - +0.09, -0.38
+     - +6.31, +9.74
+     - +0.64, +0.23
    * - al_dec
-     - 31,150 instances and 5 macros. Clock tree synthesis added 2,154
-       hold buffers and global routing 2 more, in 46 minutes on 3 threads.
-       The first detailed-routing pass ended with 18,626 violations, and
-       the run was in its second pass when these figures were taken.
-     - +0.01, +3.99
-     - +0.23, +0.11
-     - +4.40, +6.21
-     - +0.57, +0.27
+     - 31,036 instances and 5 macros on a 1,854 um square die. The landing
+       step moved 176 cells, clock tree synthesis added 2,077 hold buffers
+       and global routing 18 more. The run was stopped in its first
+       detailed-routing pass, and these figures are after global routing.
+     - +0.00, +3.88
+     - +0.23, +0.09
+     - +4.50, +6.30
+     - +0.48, +0.19
    * - al_enc
-     - 25,572 instances and 6 macros. Clock tree synthesis added 2,063
-       hold buffers, and the run was in global routing when these
-       figures, after clock tree synthesis with parasitics estimated from
-       the placement, were taken.
-     - +0.19, +4.09
-     - +0.10, +0.09
-     - +4.90, +6.47
-     - +0.75, +0.27
+     - 26,051 instances and 6 macros on a 1,468 um square die. The landing
+       step moved 128 cells, clock tree synthesis added 2,091 hold buffers
+       and global routing 33 more. The run was in detailed routing when
+       these figures, after global routing, were taken.
+     - +0.06, +3.97
+     - +0.16, +0.05
+     - +4.82, +6.36
+     - +0.71, +0.25
+   * - al_ras_buf
+     - 15,017 instances and 16 macros on a 3,571 um square die. The
+       landing step moved 1,293 cells, and clock tree synthesis added 1,726
+       hold buffers. Global routing ended with congestion in two attempts
+       (224 overflows with the landing registers inside the macro halos, 246
+       with them outside), all but one within 60 um of a macro or over one,
+       where rtl_macro_placer leaves 80 um between macros. The setup figure
+       is the 16-way read select from the landing registers to the
+       ``ras_buf_rd_data`` port under the 5 ns output budget, on which the
+       clock tree's 3.1 ns of insertion delay comes. Figures after clock tree
+       synthesis.
+     - -1.28, +1.13
+     - +0.09, +0.01
+     - +3.70, +6.06
+     - +1.67, +0.14
 
 No run of al_sad, al_pwr_csr or al_kex has been made with these
-constraints. Their last runs, on earlier RTL and with neither the reset
-timed nor the clock tree derated, got no further than global routing
-(al_sad, -0.06 ns at the ``sad_h_key`` port where the gated clock's
-3.24 ns of insertion delay comes on top of the output budget) or clock tree
-synthesis (al_pwr_csr, +0.19 ns, and al_kex, -1.63 ns on a path since
-registered), so none of them has a sign-off figure. None of the submodule
-runs of al_gcm other than the lane, and none of al_ras, has been started.
+constraints and the landing step. Their last runs, on earlier RTL and with
+neither the reset timed nor the clock tree derated, got no further than
+global routing (al_sad, -0.06 ns at the ``sad_h_key`` port where the gated
+clock's 3.24 ns of insertion delay comes on top of the output budget) or
+clock tree synthesis (al_pwr_csr, +0.19 ns, and al_kex, -1.63 ns on a path
+since registered), so none of them has a sign-off figure. None of the
+submodule runs of al_gcm other than the lane, and of al_ras other than
+al_ras_buf, has been started.
 
 Wall times are on 2 to 4 threads of a machine that other jobs kept at a
 load of 10 to 20 on 8 cores. In the al_frg run, hold repair found 864
@@ -1037,10 +1058,11 @@ the rest.
 Not run
 -------
 
-Only al_frg and the AES lane have finished layouts. al_pcl, al_dec and
-al_enc have not finished, al_sad, al_pwr_csr and al_kex have not been run
-with the present constraints, and the other submodule runs of al_gcm and
-al_ras have not been started (see the state of the runs above).
+Only al_frg and the AES lane have finished layouts. al_pcl, al_dec, al_enc
+and al_ras_buf have not finished, al_sad, al_pwr_csr and al_kex have not
+been run with the present constraints and the landing step, and the other
+submodule runs of al_gcm and al_ras have not been started (see the state
+of the runs above).
 ``make pnr-power`` has been run on the routed al_frg of this revision. On
 the routed lane it was started, and its full-load replay of the eight
 lane netlists in Icarus had reached cycle 7,000 of 12,359 after 35

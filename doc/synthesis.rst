@@ -111,8 +111,8 @@ gives its own ports the block's 5 ns port budgets and sits in a floorplan
 of its own, so its macros are at the edges of a much smaller die than in
 the full block. ``syn/place.tcl`` sets the macros in rows along the bottom
 and top edges with their pins towards the core, and a row stacked on
-another keeps a 30 um channel of standard-cell rows in front of the pins
-of the one below. After global placement ``syn/land.tcl`` moves every
+another leaves a 30 um channel of standard-cell rows in front of the pins
+of the row nearer the edge. After global placement ``syn/land.tcl`` moves every
 landing register next to its macro, as in the layouts (see
 :doc:`layout`). The clock is ideal, so hold and removal are reported before
 any hold buffer, and the negative hold figures are the SRAM input hold
@@ -227,9 +227,8 @@ with nothing in front of it, and the two-port FIFOs drive every macro pin
 from flops. With its 1,619 landing cells next to their macros, the worst
 path of al_ras (+0.001 ns) carries the fragment key from the read pointer
 of the parser's fragment queue through its buffer tree into the 64
-context key registers. The al_gcm row is from a run before the landing
-step and the shelf channels, neither of which acts on a unit without
-macros.
+context key registers. al_gcm has no macros, so neither the landing step
+nor the channels change its placement.
 
 al_enc and al_dec shrank by half when their descriptor and lookahead arrays
 moved into two-port macros. al_ras fell from 108,005 to 94,434 cells when
